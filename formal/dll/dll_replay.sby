@@ -6,7 +6,7 @@ depth 14
 abc bmc3
 
 [script]
-read_slang -I include --top dll_replay_prove cs_ram_1r1w.v cs_secded64_enc.v cs_secded64_dec.v cs_dll_lcrc.v cs_dll_tx.v cs_dll_rply.v dll_replay_prove.sv
+read_slang -I include -I . --top dll_replay_prove cs_ram_1r1w.v cs_secded64_enc.v cs_secded64_dec.v cs_dll_lcrc.v cs_dll_tx.v cs_dll_rply.v dll_replay_prove.sv
 prep -flatten -top dll_replay_prove
 # a read past the end of a vector is free in every cycle
 techmap t:$shiftx
@@ -24,4 +24,5 @@ include/cs_secded.vh ../../rtl/include/cs_secded.vh
 ../../rtl/dll/cs_dll_lcrc.v
 ../../rtl/dll/cs_dll_tx.v
 ../../rtl/dll/cs_dll_rply.v
+dll_prove_harness.svh
 dll_replay_prove.sv

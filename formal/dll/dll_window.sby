@@ -6,7 +6,7 @@ depth 3
 smtbmc yices
 
 [script]
-read_slang -I include --top dll_window_prove cs_ram_1r1w.v cs_secded64_enc.v cs_secded64_dec.v cs_dll_lcrc.v cs_dll_tx.v cs_dll_rply.v dll_window_prove.sv
+read_slang -I include -I . --top dll_window_prove cs_ram_1r1w.v cs_secded64_enc.v cs_secded64_dec.v cs_dll_lcrc.v cs_dll_tx.v cs_dll_rply.v dll_window_prove.sv
 prep -flatten -top dll_window_prove
 
 [files]
@@ -21,4 +21,5 @@ include/cs_secded.vh ../../rtl/include/cs_secded.vh
 ../../rtl/dll/cs_dll_lcrc.v
 ../../rtl/dll/cs_dll_tx.v
 ../../rtl/dll/cs_dll_rply.v
+dll_prove_harness.svh
 dll_window_prove.sv
