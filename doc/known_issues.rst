@@ -103,23 +103,22 @@ Targets not met
      - best figure
      - reason
    * - full switch meets 2.5 ns at the slow corner (``make synth``)
-     - -548 ps (path report), -903 ps (layout estimate) in the first
-       attempt of the redesign; -351 ps and -742 ps in the last attempt
+     - -397 ps (path report) and -585 ps (layout estimate) in the second and
+       last attempt of the redesign (commit ``b09a8c2``); -548 ps and
+       -903 ps in its first; -351 ps and -742 ps in the last attempt
        before it
      - The redesign registers the unit boundaries (doc/unit_interfaces.rst,
-       Registered boundaries). Its first attempt, without the failover
-       engine's registered hold, still has the clock out of reach, so
-       synthesis builds every unit for a longer period and the tracker's
-       hold queues miss (``u_ort/lk_hdr_p1`` and ``u_ort/sh_key_p1`` to
-       ``g_pend[*]``, -548 ps). The path that crosses units runs from
-       ``u_ort/u_up.tbl_count_q`` through ``fo_xb_hold``, the crossbar's
-       request arbiter and a slot queue's accept to
-       ``u_voq/u_bcast.second_stamp_q`` (-500 ps). The request from the
-       egress through the crossbar into the queue is a one-cycle handshake
-       whose two sides (27 cells in the crossbar, about 1,500 ps in the
-       queue) do not fit in the period, and needs a registered request.
-       The second attempt was stopped unfinished. The outputs that do not leave a
-       flip-flop yet are listed below. Every unit meets 2.5 ns alone.
+       Registered boundaries) and has had its two attempts. The clock is
+       still out of reach because outputs listed below still pass logic from
+       one unit into the next. The worst path crosses four units: from the
+       egress's transmit ring (``g_port[0].u_egr/g_tx.u_tx.ring_rptr_q``)
+       through the containment engine and the failover engine into the
+       tracker's walk (``u_ort/u_up.u_walk.walk_out_*_q``, -397 ps, 27
+       cells). Next come the request handshake from the egress through the
+       crossbar into a queue's candidate (``voq_xb_cand``, -343 ps), which
+       needs a registered request in the crossbar, and the ingress's ready
+       into the data link layer's receive buffer (``rxb_win_q``, -331 ps).
+       doc/synthesis.rst gives the run. Every unit meets 2.5 ns alone.
 
 Registered boundaries
 ---------------------

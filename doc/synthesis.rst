@@ -316,10 +316,47 @@ cycle (doc/unit_interfaces.rst), and its two sides together are longer than
 the period, so it stays out of reach until the request is registered in the
 crossbar, which moves the answer one cycle later.
 
-The second attempt, on the same RTL with the failover engine's registers
-added at the top level in a copy that was not committed, was stopped
-unfinished after 56 minutes beside the first, so it gives no figure. The
-target is listed in doc/known_issues.rst.
+The second attempt ran on the RTL of commit ``b09a8c2``, which adds the
+failover engine's registered ``fo_xb_hold`` and ``fo_xb_bind`` and the data
+link layer's registered active state to the first. It took 7 minutes 44
+seconds on a machine shared with other work (1,126 s of CPU on three
+threads) and peaked at 5.2 GB of memory. An earlier start of the same
+attempt was stopped unfinished beside the first and gave no figure.
+
+=================  ==========================================================
+figure             value
+=================  ==========================================================
+cells              6,126,412 (714,894 registers)
+area               836,491 µm² of standard cells, RAMs excluded
+worst slack        -397 ps (path report), -585 ps (layout estimate)
+=================  ==========================================================
+
+The registered hold took the failover engine's hold out of the crossbar's
+request path, and the tracker's hold queues no longer lead the report. The
+worst 200 endpoints now come from three paths that cross units:
+
+==============================================  ==========================================  =======
+from                                            to                                          slack
+                                                                                            (ps)
+==============================================  ==========================================  =======
+``g_port[0].u_egr/g_tx.u_tx.ring_rptr_q``       ``u_ort/u_up.u_walk.walk_out_*_q``          -397
+``g_port[4].u_egr/u_arb.egr_xb_req_src``        ``g_port[*].u_voq/voq_xb_cand``             -343
+``g_port[0].u_ing/u_cell.chunks_q``             ``g_port[0].u_dll/u_rxbuf.rxb_win_q``       -331
+==============================================  ==========================================  =======
+
+The first, 27 cells deep, crosses four units. It leaves the egress from
+the head of its transmit ring (11 cells, the ``egr_cont_*`` outputs listed
+with 5 to 8 cells), passes 3 cells of the containment engine and 7 of the
+failover engine, and enters the tracker's walk through the walk enable. Of its 2,742 ps the egress takes 956, the
+containment engine 484, the failover engine 525 and the tracker 777. The
+second is the request handshake from the egress through the crossbar into
+the queue, which needs a registered request (above). The third is the
+ingress's ready to the data link layer's receive buffer, a handshake of the
+exception list. Each of these passes outputs that doc/known_issues.rst lists
+as not yet registered. The slack is the best of the redesign in the path
+report and the best of all runs in the layout estimate (-742 ps before the
+redesign), but it misses 2,500 ps. After these two attempts the target is
+listed in doc/known_issues.rst with these figures and paths.
 
 Layout
 ------
