@@ -220,7 +220,11 @@ Weaknesses
        already on the survivor send no non-posted request (about 600 cycles
        with 300 reads to re-issue). The width of ``egr_fo_pend`` is defined in
        the failover include file and must match the egress's ring count. Its
-       unit testbench was written by its designer.
+       first unit testbench was written by its designer. A second one, written
+       from the specification without reading the RTL (doc/verification.rst,
+       Failover engine testbench from the specification), passes, but drives
+       no non-posted write, damaged tracker row or damaged held TLP and does
+       not check FO_STS DEAD or UNANSWERED.
    * - cs_dll
      - A TLP that starts inside a receive beat (behind a DLLP or the end of
        another TLP), or whose first beat was extracted behind a backlog, has

@@ -806,6 +806,84 @@ or partner protocol error. The figures are printed as ``FIGURE <name> <value>``
 lines and also kept in ``build/figures``, one file per run named after the
 build, the test and its seed, so a quiet ``make test`` leaves them too.
 
+Failover engine testbench from the specification
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The failover engine has a second unit testbench (``dv/unit/fover/tb_fover_spec.py``
+with its environment in ``spec_env.py``), written without reading the engine's
+RTL or its first testbench. Its authors worked from the failover engine page,
+the unit interfaces, the interface specification, the architecture, the
+failover rows of the design review, the register map and the reference model,
+and saw only the port list of ``cs_fover``. The bound checkers of
+``dv/checkers/fover_chk.f`` run in every test.
+
+Behavioural models stand in for the engine's neighbours: a data link layer per
+upstream port with its host (sequence numbers, ACKs after 20 to 60 cycles, a
+held range with the split rule, the replay read port, frees and purges, the
+receive drain 5 cycles and the ingress 17 cycles after DL-down), an upstream
+egress per port (issue from the bound sources that are not held, commit three
+to six cycles later, rollback at DL-down, the failover stream taken only when
+nothing is issued and the class has credits), the upstream table of the
+tracker (walk with four cycles of latency, re-check, rewrite, copy marks,
+path counts), the write-off port of the containment engine and the slot
+queues with their posted-first order. The host answers every request it
+receives, reads in one or two parts, and may answer on the other path.
+
+Every outcome is judged twice. The bench checks the rules it takes from the
+specification: each copy is the oldest held TLP read and not yet copied, no
+non-posted request is copied, class and data credits on ``fo_egr_cls`` and
+``fo_egr_dcred``, no gap inside a failover TLP, every held TLP freed in read
+order and only after its copy committed or was dropped, each re-issue a single
+header for exactly the missing bytes of a live read entry with its rewrite and
+copy mark the cycle after, each write-off for a live non-read entry of the
+dead path with its remaining count, bindings changed only while every class of
+the source is held, every source held while no path is up or while its path is
+dead, ``fo_cfg_bind`` and ``fo_cfg_held`` against the crossbar outputs, and
+FO_STS UP, WAIT, DRAIN_WAITS and COUNT. The first replayed TLP must reach the
+MAC (first beat taken plus four cycles) within 512 cycles of DL-down. The
+reference model then runs over the trace of the slots' TLPs, the upstream
+links, ACKs, host answers and synthesized completions, and must report no
+violation: every unacknowledged posted request and completion replayed once
+and in order, before any newer TLP of the moved sources, and every tracked read
+re-issued for its missing bytes.
+
+==========================================  ========================================================
+test                                        drives and checks
+==========================================  ========================================================
+``spec_standby_failover``                   active/standby, UP0 dies under mixed traffic with its
+                                            ACKs stopped, returns and takes its sources back
+``spec_standby_failover_up1``               the same with UP1 active and more reads
+``spec_active_active``                      affinity 5Ah, MGMT on UP1, UP1 dies and returns
+``spec_survivor_dies_destination_returns``  UP1 dies after six copies have committed on it, both are
+                                            down, UP1 returns first (its own run, then the failover
+                                            of UP0)
+``spec_survivor_dies_source_returns``       the same with UP0 returning first
+``spec_return_dies_again``                  UP0 dies, fails back, dies again
+``spec_resumed_dies_in_own_run``            both down, UP0 resumed, dies during its own run (split),
+                                            UP1 returns and takes the failover
+``spec_backpressure``                       read port, failover stream, walk and write-off with
+                                            random stalls, two non-posted credits returned 40 cycles
+                                            after each take
+``spec_random_seed1`` to ``4``              mode, affinity, traffic and three episodes of deaths and
+                                            returns drawn from the seed
+``spec_reset_mid_failover``                 core reset during the transfer and during the walk, a
+                                            MOVE in the first cycle after reset, then a failover
+``spec_directed_failover``                  directed mode: WAIT, FO_STS bit 1, PROCEED
+``spec_directed_move``                      MOVE of slot 2 to UP1, refused moves, failover and
+                                            failback of the moved source
+``spec_stuck_ingress``                      the dead ingress never empties: DRAIN_WAITS and discard
+==========================================  ========================================================
+
+All 16 tests pass (``pytest dv/unit/fover/test_fover_spec.py``, 68 s on one
+core after the build), so none is listed in doc/known_issues.rst. Where the
+drains end promptly the first replayed TLP reached the MAC 31 to 36 cycles
+after DL-down. It took 238 and 272 cycles in the back-pressure and stuck
+ingress tests and 337 cycles in the second failover of a random episode, all
+within the 512-cycle bound. No mutant of the engine was run against this bench.
+
+The bench drives no non-posted write (kind 1), no damaged tracker row and no
+damaged held TLP, and it does not check FO_STS DEAD or UNANSWERED.
+
 Random initial state
 ~~~~~~~~~~~~~~~~~~~~
 
