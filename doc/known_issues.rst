@@ -223,8 +223,11 @@ Weaknesses
        first unit testbench was written by its designer. A second one, written
        from the specification without reading the RTL (doc/verification.rst,
        Failover engine testbench from the specification), passes, but drives
-       no non-posted write, damaged tracker row or damaged held TLP and does
-       not check FO_STS DEAD or UNANSWERED.
+       no non-posted write, damaged tracker row or damaged held TLP, does
+       not check FO_STS DEAD or UNANSWERED, and answers reads on the other
+       path in one part only: with split answers, one seed gave a re-issue
+       byte count that the reference model disagreed with, and whether the
+       bench's host model or the engine was wrong was not settled.
    * - cs_dll
      - A TLP that starts inside a receive beat (behind a DLLP or the end of
        another TLP), or whose first beat was extracted behind a backlog, has
