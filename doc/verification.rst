@@ -1409,6 +1409,9 @@ proof            property                          size                 kind    
                  at or before the oldest
 ``mutant 25``    the mutant of row 25 equals       ``cs_xbar``,         unbounded, paired    157 s
                  ``cs_xbar`` at every output       ``NUM_SLOTS=1``      registers
+``mutant 28``    the mutant of row 28 equals       ``cs_egr``,          unbounded, paired    130 s
+                 ``cs_egr`` at every output        ``NUM_SLOTS=8``,     registers, two
+                                                   ``PORT=10``          cycles
 ``mutant 30``    the mutant of row 30 equals       ``cs_credit_link``   unbounded, pdr on a  27 s
                  ``cs_credit_link`` at every                            miter
                  output
@@ -1582,8 +1585,16 @@ its descriptor paths are wide. For such a module the script pairs the outputs
 and registers of both copies by name, proves each pair with ``equiv_simple``
 and the rest by induction with ``equiv_induct``, and fails on any pair left
 unproven. Temporaries of a loop's last pass are removed first, because no
-output reads them. ``make formal`` proves the rows in ``MUTANTS_EQUIV`` (rows
-25 and 30). Both methods report a mutant that is not equivalent: row 32 fails
+output reads them. A register whose mutant differs only while its valid bit
+is low reaches the outputs of its own module, so for row 28 (the reset value
+of ``tx_done_slot`` in ``cs_egr_cfg``) the whole ``cs_egr`` is paired. The
+register and the wires that copy it are left unpaired, the induction runs
+over two cycles, and undriven values and reads past the end of a vector are
+zero in both copies, because free values would differ between the copies at
+the arbiter's class index. The same script with the slot read from the other
+queue entry (a mutant that is not equivalent) left header pairs unproven and
+ran into the ten-minute time-out. ``make formal`` proves the rows in
+``MUTANTS_EQUIV`` (rows 25, 28 and 30). Both methods report a mutant that is not equivalent: row 32 fails
 the miter in three cycles, and row 24 leaves four pairs unproven.
 
 Mutants

@@ -14,6 +14,12 @@ each pair by simulation and SAT (equiv_simple) and the rest by induction
 over the paired registers (equiv_induct). Both copies reset to the same
 values, so paired registers start equal.
 
+A register that differs only while its valid bit is low can reach the
+module's outputs, so for such a row the unit's top is proved instead
+(PARENT_OPTIONS). The register and the wires that copy it are left
+unpaired, and the induction runs over enough cycles to reach the first
+read after a reset.
+
     python3 formal/mutants/equiv.py ROW [--method miter|structural]
                                         [--param NAME=VALUE]
 """
@@ -33,6 +39,16 @@ REPO = Path(__file__).resolve().parents[2]
 # smaller size at which they are proved
 ROW_OPTIONS = {
     25: ("structural", ["NUM_SLOTS=1"]),
+    28: ("structural", ["NUM_SLOTS=8", "PORT=10"]),
+}
+
+# rows whose mutated register reaches the module's outputs but is read in the
+# parent only with a valid bit, so the parent is proved: its top, the names
+# left unpaired (the register and the wires that only copy or offset it) and
+# the induction depth that reaches from a reset to the first use
+PARENT_OPTIONS = {
+    28: ("cs_egr", ["tx_done_slot", "tx_hdr_slot", "g_cfg.u_cfg.tx_done_slot", "u_ord.tx_done_slot",
+                    "u_ord.tx_hdr_slot", "u_ord.tx_offset"], 2),
 }
 TABLE = REPO / "dv" / "mutants" / "mutants.tsv"
 INCLUDE = REPO / "rtl" / "include"
@@ -123,30 +139,52 @@ def wrapper(module, port_list, reset, parameters):
     return "\n".join(lines) + "\n"
 
 
-def structural(module, mutant, sources, work, parameters, timeout):
+def structural(module, mutant, sources, work, parameters, timeout, parent=None):
     """Equivalence by register pairing; returns PASS, FAIL or TIMEOUT."""
     overrides = " ".join(f"-G {item}" for item in parameters)
     files = " ".join(str(s) for s in sources)
+    top, unpaired, depth = module, [], 1
+    revised = f"read_slang -I {INCLUDE} {overrides} --top {module}_mutant {mutant}"
+    if parent:
+        top, unpaired, depth = parent
+        # the parent instantiates the module by its own name
+        copy = work / "parent" / f"{module}.v"
+        copy.parent.mkdir(exist_ok=True)
+        copy.write_text(mutant.read_text().replace(f"module {module}_mutant", f"module {module}", 1))
+        mutated = " ".join(str(copy) if s.name == copy.name else str(s) for s in sources)
+        revised = f"read_slang -I {INCLUDE} {overrides} --top {top} {mutated}"
+    (work / "unpaired.txt").write_text("".join(f"{name}\n" for name in unpaired))
     script = "\n".join([
-        f"read_slang -I {INCLUDE} {overrides} --top {module} {files}",
-        f"rename {module} gold",
+        f"read_slang -I {INCLUDE} {overrides} --top {top} {files}",
+        *(["flatten"] if parent else []),
+        f"rename {top} gold",
         "design -stash gold",
-        f"read_slang -I {INCLUDE} {overrides} --top {module}_mutant {mutant}",
-        f"rename {module}_mutant revised",
+        revised,
+        *(["flatten"] if parent else []),
+        f"rename {top if parent else module + '_mutant'} revised",
         "design -stash revised",
         "design -copy-from gold -as gold gold",
         "design -copy-from revised -as revised revised",
         "proc",
+        # the parent's arrays become registers, paired word by word
+        *(["memory"] if parent else []),
         "opt_clean",
         "async2sync",
-        "setundef -undriven -anyseq",
+        # In the parent, a read past the end of a vector and a value that no
+        # branch assigns are zero in both copies. Free values would differ
+        # between the copies, and the pairs cannot show that the arbiter's
+        # class index never leaves its range.
+        *(["techmap t:$shiftx t:$bmux t:$demux", "setundef -undriven -zero", "setundef -zero"]
+          if parent else ["setundef -undriven -anyseq"]),
         # the last pass of a loop leaves its temporaries with values that no
         # output reads, and pairing them by name would fail the proof
         "opt_clean -purge",
-        "equiv_make gold revised equiv",
+        *(["setundef -undriven -zero"] if parent else []),
+        f"equiv_make -blacklist {work / 'unpaired.txt'} gold revised equiv" if parent
+        else "equiv_make gold revised equiv",
         "hierarchy -top equiv",
         "equiv_simple -seq 2",
-        "equiv_induct -seq 1",
+        f"equiv_induct -seq {depth}",
         "equiv_status -assert",
         "",
     ])
@@ -181,7 +219,8 @@ def main():
     module, mutant = mutate(row, work)
     sources = unit_sources(row["unit"])
     if args.method == "structural":
-        status = structural(module, mutant, sources, work, args.param, args.timeout)
+        status = structural(module, mutant, sources, work, args.param, args.timeout,
+                            PARENT_OPTIONS.get(args.row))
         print(f"row {args.row}: {module} {status}")
         sys.exit(0 if status == "PASS" else 1)
     port_list = ports(module, sources, work, args.param)
