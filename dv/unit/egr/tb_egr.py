@@ -1354,3 +1354,42 @@ async def test_sources_tight_credits(dut):
     if rate < 0.95:
         errors.append(f"{rate:.3f} TLP starts a cycle from four sources, below 0.95")
     finish(h, errors)
+
+
+@cocotb.test()
+async def test_bad_close_queued(dut):
+    """A cut-through write closes bad while it waits behind a long TLP, after
+    the reader has fetched some of its cells. The TLP behind it keeps every
+    byte."""
+    if int(os.environ.get("EGR_PORT", "2")) == int(os.environ.get("EGR_SLOTS", "8")) + 2:
+        return
+    errors = []
+    h = None
+    for delay in (8, 12, 16, 20):
+        before = h
+        h = Harness(dut, 40 + delay, grant_rate=1.0, ready_rate=0.25)
+        if before is None:
+            await h.start()
+        else:
+            h.xbar.next_idx = list(before.xbar.next_idx)
+            await h.reset()
+        first = h.add(Tlp(h.rng, 5, CLS_P, length=128, digest=False))
+        await h.run(8)
+        src = 4
+        write = Tlp(h.rng, src, CLS_P, length=64, digest=False, ct=True)
+        h.sbuf.store(write)
+        h.ct_open[write.serial] = write.ncells
+        h.set_ct(src, h.xbar.next_idx[src], write.ncells, write.cells[-1])
+        h.xbar.add(write)
+        after = h.add(Tlp(h.rng, 6, CLS_CPL, length=16, digest=False))
+        await h.run(delay)
+        h.set_ct(src, write.idx, write.ncells, write.cells[-1], opened=False, closed=True, bad=True)
+        h.ct_open.pop(write.serial)
+        await h.run(1)
+        h.set_ct(src, 0, 0, 0, opened=False)
+        await h.run_until_done()
+        errors += [f"close after {delay} cycles: {e}"
+                   for e in h.check([first, write, after], dropped={write.serial})]
+        if write not in h.xbar.dropped:
+            errors.append(f"close after {delay} cycles: bad tlp not committed with drop")
+    finish(h, errors)
