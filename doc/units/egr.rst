@@ -390,6 +390,9 @@ test_cut_through_underrun       stalled cut-through write nullified and re-sent
                                 after its close, a completion of its flow behind
                                 it, an earlier TLP kept through the rollback
 test_bad_close                  bad close nullified, dropped, credits given back
+test_bad_close_queued           a write that closes bad while queued behind a
+                                long TLP is dropped, and the TLP behind it keeps
+                                every byte
 test_poison                     bad first cell poisoned at once, bad later cell and
                                 crossbar parity error re-sent poisoned, header
                                 parity error dropped
@@ -408,6 +411,9 @@ test_upstream_busy              512-byte writes with the MAC at the x16 rate,
                                 at least 97% busy
 test_reader_fill_stalled        with the link stalled the reader fetches exactly
                                 nine cells ahead, eight in its FIFO and one held
+test_reader_fill_late_entry     with the link stalled, an entry that arrives after
+                                the reader went idle with one FIFO place left
+                                takes that place
 test_reader_stall_overrun       three 8-cell writes behind a 120-cycle stall are
                                 read without overrunning the reader FIFO and leave
                                 intact

@@ -795,6 +795,32 @@ async def test_reader_fill_stalled(dut):
 
 
 @cocotb.test()
+async def test_reader_fill_late_entry(dut):
+    """With the link stalled, an entry that arrives after the reader has gone
+    idle with one FIFO place left still gets that place."""
+    if int(os.environ.get("EGR_PORT", "2")) != 2:
+        return
+    h = Harness(dut, 14, grant_rate=1.0, ready_rate=0.0)
+    await h.start()
+    await h.run(20)
+
+    # line 0 of the first write is held in beat 0 and seven cells wait in the FIFO
+    tlps = [h.add(Tlp(h.rng, 2, CLS_P, length=128, digest=False))]
+    await h.run(120)
+    errors = []
+    if h.sbuf.reads != 8:
+        errors.append(f"{h.sbuf.reads} cell reads of the first write, expected 8")
+    tlps.append(h.add(Tlp(h.rng, 3, CLS_P, length=16, digest=False)))
+    await h.run(60)
+    if h.sbuf.reads != 9:
+        errors.append(f"{h.sbuf.reads} cell reads after the second write, expected 9")
+
+    h.ready_rate = 1.0
+    await h.run_until_done()
+    finish(h, errors + h.check(tlps))
+
+
+@cocotb.test()
 async def test_reader_stall_overrun(dut):
     """A long link stall with more cells queued than the reader FIFO holds."""
     if int(os.environ.get("EGR_PORT", "2")) != 2:
