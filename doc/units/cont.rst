@@ -105,7 +105,10 @@ which returns every outstanding entry and every entry written later. The
 untracked source is the drain interface of the slot's egress, which also
 carries the slot's damaged requests (see Damaged requests). The synthesizer
 builds one completion per cycle into an output register and alternates between
-the sources when both offer one, so each source keeps its own order.
+the sources when both offer one, so each source keeps its own order. The turn
+passes only when both offer: a take that finds both sources offering goes to
+the source that was passed over at the previous such take, whatever was taken
+from one source alone in between.
 
 Completions for tracked entries are injected with ``cont_ing_inj_track`` set
 and pass the tracker lookup. A real completion that races its synthesized one

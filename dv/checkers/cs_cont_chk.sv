@@ -57,12 +57,16 @@ module cs_cont_chk #(
   logic [NUM_SLOTS+1:0] take;
   logic [NUM_SLOTS+1:0] take_track;
   logic [        127:0] take_hdr  [NUM_SLOTS+2];
+  logic [NUM_SLOTS+1:0] offer_track;
+  logic [NUM_SLOTS+1:0] offer_new;
 
   always_comb begin
     for (int p = 0; p < 2; p++) begin
       take_track[p] = fo_cont_wo_valid && fo_cont_wo_port == p[0] && cont_fo_wo_ready;
       take[p] = take_track[p] || (egr_cont_err_valid[p] && cont_egr_err_ready[p]);
       take_hdr[p] = take_track[p] ? fo_cont_wo_hdr : egr_cont_err_hdr[p*128+:128];
+      offer_track[p] = fo_cont_wo_valid && fo_cont_wo_port == p[0];
+      offer_new[p] = egr_cont_err_valid[p];
     end
     for (int s = 0; s < NUM_SLOTS; s++) begin
       take_track[2+s] = ort_cont_walk_valid[s] && cont_ort_walk_ready[s];
@@ -70,6 +74,8 @@ module cs_cont_chk #(
           (egr_cont_err_valid[2+s] && cont_egr_err_ready[2+s]);
       take_hdr[2+s] = take_track[2+s] ? ort_cont_walk_hdr[s*128+:128] :
           egr_cont_err_valid[2+s] ? egr_cont_err_hdr[(2+s)*128+:128] : egr_cont_np_hdr[s*128+:128];
+      offer_track[2+s] = ort_cont_walk_valid[s];
+      offer_new[2+s] = egr_cont_err_valid[2+s] || (egr_cont_np_valid[s] && cont_egr_drain[s]);
     end
   end
 
@@ -150,6 +156,25 @@ module cs_cont_chk #(
       assert property (@(posedge clk) disable iff (!rst_n || !$sampled(reset_seen))
           egr_cont_err_valid[g] && cont_egr_err_ready[g] |=> cont_ing_inj_valid[g] &&
           !cont_ing_inj_track[g]);
+
+      // turns between the sources: a take that finds both offering goes to
+      // the source passed over at the previous such take
+      logic turn_seen_q;
+      logic turn_track_q;
+      wire  take_both = take[g] && offer_track[g] && offer_new[g];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) turn_seen_q <= 1'b0;
+        else if (take_both) turn_seen_q <= 1'b1;
+      end
+
+      always @(posedge clk) begin
+        if (take_both) turn_track_q <= take_track[g];
+      end
+
+      a_turns :
+      assert property (@(posedge clk) disable iff (!rst_n || !$sampled(reset_seen))
+          take_both && turn_seen_q |-> take_track[g] != turn_track_q);
 
       // an injection holds until the ingress takes it
       a_inj_hold :
