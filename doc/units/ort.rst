@@ -410,9 +410,14 @@ ort_egr_qk_hold        out    2       registered: the key is quarantined, hold
 =====================  =====  ======  ==============================================
 
 Marks and late copies take effect in the cycle after they are presented or
-answered. A mark for an entry that is not keyed is ignored, so a write-off that
-loses the race to the real completion quarantines nothing, and the synthesized
-completion is then stale. A late copy whose last part fails its LCRC after it
+answered. A stale last part therefore lowers the count only when the entry's
+mark was presented in an earlier cycle than the part's lookup
+(``ing_ort_lk_valid``). A lookup presented in the cycle of the mark, or before
+it, leaves the new copy counted, so the entry stays quarantined after its
+request has closed until a later last part or the age releases it. A mark for
+an entry that is not keyed is ignored, so a write-off that loses the race to
+the real completion quarantines nothing, and the synthesized completion is
+then stale. A late copy whose last part fails its LCRC after it
 was answered is counted as answered.
 
 Stale count

@@ -968,3 +968,38 @@ async def stale_part_of_live_key(dut):
     await pass_cpl(bench, UP0, completion_header(rid, tag, 4, 1, CPL_SC))
     await bench.check_state()
     finish(bench)
+
+
+@cocotb.test()
+async def mark_meets_stale_last_part(dut):
+    """A stale last part lowers the copy count only when the mark was presented
+    in an earlier cycle than its lookup. Each key's real completion then
+    shows the count: one copy left quarantines the key, none frees it."""
+    bench = OrtBench(dut)
+    await bench.start()
+    for n, offset in enumerate(range(-2, 3)):
+        rid, tag = 0x0171, 0x200 + n
+        key = rid << 10 | tag
+        idx = await commit_now(bench, UP0, mem_read(rid, tag, 1))
+
+        # the mark in cycle 0, the stale last part's lookup in cycle offset
+        for cycle in range(min(0, offset), max(0, offset) + 1):
+            if cycle == 0:
+                bench.d_walk = {"cp_valid": 1, "cp_idx": idx}
+            if cycle == offset:
+                bench.lookup(UP0, completion_header(rid, tag, 8, 2, CPL_SC))
+            await bench.tick()
+        for _ in range(3):
+            await bench.tick()
+
+        await pass_cpl(bench, UP0, completion_header(rid, tag, 4, 1, CPL_SC))
+        await bench.tick()
+        counted = offset > 0
+        assert await held(bench, key) != counted, \
+            f"lookup {offset} cycles after the mark: late copy counted {not counted}"
+        if not counted:
+            await pass_cpl(bench, UP1, completion_header(rid, tag, 8, 2, CPL_SC), "stale")
+            await bench.tick()
+            assert not await held(bench, key), "the late copy did not end the quarantine"
+    await bench.check_state()
+    finish(bench)

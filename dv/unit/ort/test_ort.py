@@ -30,6 +30,7 @@ TESTS = [
     "row_check_slot_walk",
     "row_check_failover_walk",
     "stale_part_of_live_key",
+    "mark_meets_stale_last_part",
 ]
 
 
