@@ -118,7 +118,10 @@ dwords in every beat but the last. Sequence and LCRC dwords are not stored, so
 none are stripped. A read covers the held range
 described under Held range, on a port that is down or on one that came back
 with held TLPs. A start pulse is kept until the reader is free, and
-``dll_fo_rd_done`` follows the last beat of the last TLP.
+``dll_fo_rd_done`` follows the last beat of the last TLP. A beat stays valid,
+with the same marks and data, until ``fo_dll_rd_ready`` takes it. Beats are
+presented only while a read runs, in whole TLPs, and ``dll_fo_rd_done`` comes
+between TLPs in a cycle without a beat.
 
 Receive path
 ------------
@@ -446,7 +449,8 @@ unacknowledged TLPs take the last ``4 + 128 + 1`` dwords of the buffer (one
 largest TLP), and lifts that reserve only while it reads its own held range,
 so the first copy always finds room. A replay asked for by a NAK or by the
 replay timer while such a read runs takes the reader at the next TLP
-boundary of the read. No new TLP is taken from the egress from then until
+boundary of the read, once the last beat of the TLP being read has been
+taken. No new TLP is taken from the egress from then until
 the replay has started, and the read resumes after the last held TLP it had
 passed on once the replay has ended. ``dll_fo_rd_done`` pulses once, at the
 end of the whole read. New TLPs taken between the NAK and the end of the

@@ -28,7 +28,14 @@ module cs_dll_chk #(
     input wire            dll_ing_eop,
     input wire [W*32-1:0] dll_ing_data,
     input wire [  CW-1:0] dll_ing_cnt,
-    input wire            ing_dll_ready
+    input wire            ing_dll_ready,
+    input wire            dll_fo_rd_valid,
+    input wire            dll_fo_rd_sop,
+    input wire            dll_fo_rd_eop,
+    input wire [W*32-1:0] dll_fo_rd_data,
+    input wire            fo_dll_rd_ready,
+    input wire            fo_dll_rd_start,
+    input wire            dll_fo_rd_done
 );
 
   // checks start one clock edge after an edge that saw the reset low. By then
@@ -219,6 +226,39 @@ module cs_dll_chk #(
 
   a_ing_sop_outside_tlp :
   assert property (@(posedge clk) disable iff (!rst_n || !$sampled(reset_seen)) dll_ing_valid |-> dll_ing_sop == !ing_open);
+
+  // failover read handshake
+  a_fo_rd_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(reset_seen)) dll_fo_rd_valid && !fo_dll_rd_ready |=> dll_fo_rd_valid && $stable(
+      dll_fo_rd_sop
+  ) && $stable(
+      dll_fo_rd_eop
+  ) && $stable(
+      dll_fo_rd_data
+  ));
+
+  // the failover engine relies on whole TLPs, read between a start and its done
+  reg fo_reading;
+  reg fo_open;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fo_reading <= 1'b0;
+      fo_open    <= 1'b0;
+    end else begin
+      fo_reading <= (fo_reading || fo_dll_rd_start) && !dll_fo_rd_done;
+      if (dll_fo_rd_valid && fo_dll_rd_ready) fo_open <= !dll_fo_rd_eop;
+    end
+  end
+
+  a_fo_rd_in_read :
+  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(reset_seen)) dll_fo_rd_valid |-> fo_reading);
+
+  a_fo_rd_whole :
+  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(reset_seen)) dll_fo_rd_valid |-> dll_fo_rd_sop == !fo_open);
+
+  a_fo_rd_done_between :
+  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(reset_seen)) dll_fo_rd_done |-> fo_reading && !fo_open && !dll_fo_rd_valid);
 
   // beat sizes of the receive stream
   a_ing_first_beat_cnt :

@@ -383,9 +383,10 @@ async def ack_latency_by_mps(dut):
         latencies[mps] = latency
         if latency * SYMBOLS_PER_CYCLE > limit:
             raise TestFailure(f"ACK after {latency} cycles at encoding {mps}, limit {limit} symbol times")
-        if limit // SYMBOLS_PER_CYCLE - latency > ACK_PIPE:
-            raise TestFailure(f"ACK after {latency} cycles at encoding {mps}, far below the {limit} symbol "
-                              "limit, so the limit does not follow the max payload size")
+        # every ACK waits for the timer, the first one after the link came up included
+        if limit // SYMBOLS_PER_CYCLE - min(measured) > ACK_PIPE:
+            raise TestFailure(f"ACK after {min(measured)} cycles at encoding {mps}, far below the {limit} "
+                              "symbol limit")
     dut._log.info("ACK latency in cycles by max payload size encoding %s", latencies)
     harness.check_clean()
 
