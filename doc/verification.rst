@@ -1593,8 +1593,17 @@ over two cycles, and undriven values and reads past the end of a vector are
 zero in both copies, because free values would differ between the copies at
 the arbiter's class index. The same script with the slot read from the other
 queue entry (a mutant that is not equivalent) left header pairs unproven and
-ran into the ten-minute time-out. ``make formal`` proves the rows in
-``MUTANTS_EQUIV`` (rows 25, 28 and 30). Both methods report a mutant that is not equivalent: row 32 fails
+ran into the ten-minute time-out. A mutant that changes one register of a unit too wide for
+the miter, and is equivalent only under the unit's interface contracts, is
+proved by a harness in ``formal/mutants/`` (the shadow method). The harness
+keeps the mutant's value of the register beside the original's in the whole
+unit, assumes the contracts of the unit's inputs, and proves with ``abc pdr``
+that the two agree in every cycle that reads the register, so the mutant's
+other registers and outputs equal the original's. Row 53 is proved this way
+on ``cs_fover``, under the read stream contract of the data link layers
+(``formal/mutants/fover_keep_shadow.sv``), in about 90 s. Without its
+whole-TLP assumption the proof fails. ``make formal`` proves the rows in
+``MUTANTS_EQUIV`` (rows 25, 28, 30 and 53). Both methods report a mutant that is not equivalent: row 32 fails
 the miter in three cycles, and row 24 leaves four pairs unproven.
 
 Mutants

@@ -175,6 +175,19 @@ data link layer marks ``dll_fo_rd_bad`` is discarded whole and the poisoned
 copy read next takes its place. A TLP whose header was damaged
 (``dll_fo_rd_lost``) is not read again and is lost.
 
+The transfer relies on three properties of the read stream of each data link
+layer, which its own page states and its checker asserts:
+
+* a beat is presented only while a read runs, from ``fo_dll_rd_start`` to
+  ``dll_fo_rd_done``;
+* the beats form whole TLPs, so ``dll_fo_rd_sop`` is set exactly on the first
+  beat presented after a last beat taken, or after the start;
+* ``dll_fo_rd_done`` comes between TLPs, in a cycle without a beat.
+
+A flush therefore leaves the staging buffer until the next run's read
+presents the first beat of a TLP, and the keep decision of a later beat
+always comes from that first beat.
+
 Every TLP read leaves a token in a queue of 32, in read order: a drop token
 for a non-posted request or a lost TLP, a commit token for a copy. The queue
 frees the held TLP of its oldest token, a drop token at once and a commit

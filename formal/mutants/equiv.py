@@ -8,6 +8,14 @@ between the copies by construction. SymbiYosys then proves every output
 equal in every later cycle (abc pdr, unbounded), or gives the trace where
 one differs.
 
+The shadow method is for a mutant that changes one register of a unit too
+wide for the miter, and that is equivalent only under the unit's interface
+contracts. A harness of formal/mutants/ keeps the mutant's value of that
+register beside the original's in the whole unit, assumes the contracts, and
+proves with abc pdr that the two agree in every cycle that reads the
+register. The rest of the mutant's state then equals the original's in every
+cycle, and so do its outputs.
+
 The structural method is for modules too wide for the miter. Yosys pairs
 the outputs and the registers of both copies by name (equiv_make), proves
 each pair by simulation and SAT (equiv_simple) and the rest by induction
@@ -20,7 +28,7 @@ module's outputs, so for such a row the unit's top is proved instead
 unpaired, and the induction runs over enough cycles to reach the first
 read after a reset.
 
-    python3 formal/mutants/equiv.py ROW [--method miter|structural]
+    python3 formal/mutants/equiv.py ROW [--method miter|structural|shadow]
                                         [--param NAME=VALUE]
 """
 
@@ -40,6 +48,7 @@ REPO = Path(__file__).resolve().parents[2]
 ROW_OPTIONS = {
     25: ("structural", ["NUM_SLOTS=1"]),
     28: ("structural", ["NUM_SLOTS=8", "PORT=10"]),
+    53: ("shadow", []),
 }
 
 # rows whose mutated register reaches the module's outputs but is read in the
@@ -49,6 +58,11 @@ ROW_OPTIONS = {
 PARENT_OPTIONS = {
     28: ("cs_egr", ["tx_done_slot", "tx_hdr_slot", "g_cfg.u_cfg.tx_done_slot", "u_ord.tx_done_slot",
                     "u_ord.tx_hdr_slot", "u_ord.tx_offset"], 2),
+}
+
+# the unit top and the harness of each row proved by the shadow method
+SHADOWS = {
+    53: ("cs_fover", "fover_keep_shadow.sv"),
 }
 TABLE = REPO / "dv" / "mutants" / "mutants.tsv"
 INCLUDE = REPO / "rtl" / "include"
@@ -198,6 +212,32 @@ def structural(module, mutant, sources, work, parameters, timeout, parent=None):
     return "PASS" if result.returncode == 0 else "FAIL"
 
 
+def shadow(row_id, sources, work, timeout):
+    """The harness's proof on the whole unit; returns PASS, FAIL or TIMEOUT."""
+    top, harness = SHADOWS[row_id]
+    files = [str(s) for s in sources] + [str(Path(__file__).resolve().parent / harness)]
+    sby = "\n".join([
+        "[options]",
+        "mode prove",
+        f"timeout {timeout}",
+        "",
+        "[engines]",
+        "abc pdr",
+        "",
+        "[script]",
+        f"read_slang -I {INCLUDE} --top {top} " + " ".join(Path(f).name for f in files),
+        f"prep -flatten -top {top}",
+        "",
+        "[files]",
+        *files,
+        "",
+    ])
+    (work / "shadow.sby").write_text(sby)
+    subprocess.run(["sby", "-f", "shadow.sby"], cwd=work)
+    status_file = work / "shadow" / "status"
+    return status_file.read_text().split()[0] if status_file.exists() else "ERROR"
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("row", type=int)
@@ -206,7 +246,7 @@ def main():
     parser.add_argument("--timeout", type=int, default=600)
     parser.add_argument("--param", action="append", default=[],
                         help="NAME=VALUE of the mutated module, for a smaller copy")
-    parser.add_argument("--method", choices=("miter", "structural"))
+    parser.add_argument("--method", choices=("miter", "structural", "shadow"))
     args = parser.parse_args()
     method, parameters = ROW_OPTIONS.get(args.row, ("miter", []))
     args.method = args.method or method
@@ -218,6 +258,10 @@ def main():
     work.mkdir(parents=True)
     module, mutant = mutate(row, work)
     sources = unit_sources(row["unit"])
+    if args.method == "shadow":
+        status = shadow(args.row, sources, work, args.timeout)
+        print(f"row {args.row}: {module} {status}")
+        sys.exit(0 if status == "PASS" else 1)
     if args.method == "structural":
         status = structural(module, mutant, sources, work, args.param, args.timeout,
                             PARENT_OPTIONS.get(args.row))
