@@ -205,6 +205,9 @@ full_rate_writers          twelve writers ask in every cycle for 512-byte TLPs
                            writer is refused while a bank of its home set,
                            outside its TLP's banks unless it was refused the
                            cycle before, has a free cell and no read
+overflow_to_pool           every port and class writes two cells past its
+                           reservation, and the pool count drops by exactly
+                           those cells and recovers after the frees
 clean_reads_after_reset    reads right after reset with no error injected count
                            no corrected or uncorrectable error
 =========================  =====================================================

@@ -547,6 +547,30 @@ async def reservation_exhaustion(dut):
 
 
 @cocotb.test()
+async def overflow_to_pool(dut):
+    """Every port and class takes two cells past its reservation from the pool."""
+    env = await start(dut, 18)
+    resv = env.model.resv
+    extra = 2
+    pool_start = int(dut.sb_cred_pool_free.value)
+    assert pool_start == env.model.pool_cells
+    for port in range(NUM_SLOTS + 2):
+        writer = env.writers[2 * port if port < 2 else port + 2]
+        for cls in range(CLASSES):
+            for _ in range(resv[(port, cls)] + extra):
+                writer.push_tlp(1, cls)
+    await env.drain(limit=1000)
+    env.check_counts()
+    assert int(dut.sb_cred_pool_free.value) == pool_start - extra * CLASSES * (NUM_SLOTS + 2)
+    for writer, cell, cls in env.granted:
+        env.free(writer, cell)
+    env.granted.clear()
+    await env.drain(limit=1000)
+    env.check_counts()
+    assert int(dut.sb_cred_pool_free.value) == pool_start
+
+
+@cocotb.test()
 async def clean_reads_after_reset(dut):
     """Clean cells read back from reset leave both error counters at zero."""
     env = await start(dut, 16)
