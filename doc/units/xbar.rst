@@ -36,7 +36,8 @@ Each source has a round-robin arbiter over the egresses that ask it in a
 cycle. The winner is forwarded to the source as ``xb_voq_req_*``. The losers
 and the requests that an upstream egress makes for a source that is not bound
 to it, or that is held, are answered with ``done`` and no ``acc`` in the same
-cycle as the winner. Answers therefore come in order per egress, exactly
+cycle as the winner. Binding and holds never refuse a request of a slot or
+MGMT egress. Answers therefore come in order per egress, exactly
 ``CS_DESC_RD_LAT`` cycles after the request. The descriptor crosses with its
 header parity field unchanged and is checked at the egress.
 
@@ -93,7 +94,9 @@ candidates             per-egress candidate vectors and data credits, binding
 requests               random requests from every egress, forwarding, answers in
                        order with their descriptors, round-robin share
 commits_rollbacks      routing of commits and rollbacks to their source port
-refused_unbound        requests for unbound or held sources are refused
+refused_unbound        requests of an upstream egress for unbound or held
+                       sources are refused, those of other egresses are
+                       forwarded
 broadcast_takes        posted requests for an offered broadcast reach the take
                        port beside a forwarded request, and each taker gets
                        the take port's answer

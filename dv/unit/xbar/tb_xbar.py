@@ -238,12 +238,14 @@ async def commits_rollbacks(dut):
 
 @cocotb.test()
 async def refused_unbound(dut):
-    """A request of an upstream egress to a source bound elsewhere or held is refused."""
+    """A request of an upstream egress to a source bound elsewhere or held is
+    refused, and any other egress is served whatever the binding and holds."""
     await start(dut, 34)
     dut.fo_xb_bind.value = 0b10
     dut.fo_xb_hold.value = 0b001 << 6
     cases = [(0, 1, 0, False), (1, 1, 0, True), (0, 0, 1, True), (0, 2, 0, False),
-             (0, 2, 1, True), (3, 1, 0, True)]
+             (0, 2, 1, True), (3, 1, 0, True), (2, 1, 0, True), (2, 2, 0, True),
+             (NE - 1, 2, 0, True)]
     for egress, source, cls, passes in cases:
         dut.egr_xb_req_valid.value = 1 << egress
         dut.egr_xb_req_src.value = source << (SW * egress)
