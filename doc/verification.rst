@@ -1603,8 +1603,21 @@ other registers and outputs equal the original's. Row 53 is proved this way
 on ``cs_fover``, under the read stream contract of the data link layers
 (``formal/mutants/fover_keep_shadow.sv``), in about 90 s. Without its
 whole-TLP assumption the proof fails. ``make formal`` proves the rows in
-``MUTANTS_EQUIV`` (rows 25, 28, 30 and 53). Both methods report a mutant that is not equivalent: row 32 fails
+``MUTANTS_EQUIV`` (rows 25, 28, 30, 53 and 113). Both methods report a mutant that is not equivalent: row 32 fails
 the miter in three cycles, and row 24 leaves four pairs unproven.
+
+A module with submodules is flattened for the structural method, with its
+memories as registers. A read past the end of a vector gives zero in both
+copies there, because two free values would differ between the copies by
+construction. Row 113 is proved this way on ``cs_voq`` at ``NUM_SLOTS=1`` and
+``ENTRIES=8``. Its mutant changes the default of ``bc_back_stamp``, which
+reaches only ``back_rec_p1`` of ``cs_voq_bcast``, and that register is read
+only in the cycle after a posted rollback of its target (``back_p1``), whose
+stamp is always taken from its entry. The script adds to both copies a wire
+that holds ``back_rec_p1`` where ``back_p1`` is set and zero elsewhere, pairs
+the register only through that wire, and leaves unpaired the combinational
+wires that carry the stamp to it. Every other register and every output is
+paired and proved.
 
 Mutants
 -------

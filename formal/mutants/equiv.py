@@ -20,7 +20,11 @@ The structural method is for modules too wide for the miter. Yosys pairs
 the outputs and the registers of both copies by name (equiv_make), proves
 each pair by simulation and SAT (equiv_simple) and the rest by induction
 over the paired registers (equiv_induct). Both copies reset to the same
-values, so paired registers start equal.
+values, so paired registers start equal. A module with submodules is
+flattened, with its memories as registers, and reads past the end of a
+vector give zero in both copies. A register that the mutant leaves
+different in cycles where nothing reads it is paired only through an
+observed value (OBSERVE), which holds it where it is read.
 
 A register that differs only while its valid bit is low can reach the
 module's outputs, so for such a row the unit's top is proved instead
@@ -49,6 +53,7 @@ ROW_OPTIONS = {
     25: ("structural", ["NUM_SLOTS=1"]),
     28: ("structural", ["NUM_SLOTS=8", "PORT=10"]),
     53: ("shadow", []),
+    113: ("structural", ["NUM_SLOTS=1", "ENTRIES=8"]),
 }
 
 # rows whose mutated register reaches the module's outputs but is read in the
@@ -63,6 +68,22 @@ PARENT_OPTIONS = {
 # the unit top and the harness of each row proved by the shadow method
 SHADOWS = {
     53: ("cs_fover", "fover_keep_shadow.sv"),
+}
+# per row: the file given an observed value in both copies, the text added
+# before its endmodule, the register paired only through that value, and the
+# wires that carry the mutant's difference to that register only
+OBSERVE = {
+    113: ("rtl/voq/cs_voq_bcast.v", """
+  // back_rec_p1 is read only in the cycle after a rollback (back_p1)
+  (* keep *) wire [NUM_TGT*DEPTH-1:0] back_rec_seen;
+  generate
+    for (t = 0; t < NUM_TGT; t = t + 1) begin : g_back_seen
+      assign back_rec_seen[t*DEPTH+:DEPTH] = back_p1[t] ? back_rec_p1[t*DEPTH+:DEPTH] : {DEPTH{1'b0}};
+    end
+  endgenerate
+""", ["u_bcast.back_rec_p1", "u_bcast.back_rec_d", "u_bcast.bc_back_stamp", "bc_back_stamp"]
+        + [f"u_bcast.g_tgt[{t}].{name}" for t in range(3)
+           for name in ("back_stamp", "younger", "returned", "back_rec", "back_aged")]),
 }
 TABLE = REPO / "dv" / "mutants" / "mutants.tsv"
 INCLUDE = REPO / "rtl" / "include"
@@ -153,8 +174,87 @@ def wrapper(module, port_list, reset, parameters):
     return "\n".join(lines) + "\n"
 
 
-def structural(module, mutant, sources, work, parameters, timeout, parent=None):
+def observed(row_id, row, sources, mutant, work):
+    """Sources of both copies, with the observed value added where the row
+    has one, and the blacklist of names that equiv_make must not pair."""
+    gold = [s for s in sources if s.name != Path(row["file"]).name and s.name != mutant.name]
+    revised = list(gold) + [mutant]
+    gold.append(REPO / row["file"])
+    if row_id not in OBSERVE:
+        return gold, revised, None
+    name, text, unpaired = OBSERVE[row_id]
+    copy = work / Path(name).name
+    original = (REPO / name).read_text()
+    index = original.rindex("endmodule")
+    copy.write_text(original[:index] + text.lstrip("\n") + "\n" + original[index:])
+    gold = [copy if s == REPO / name else s for s in gold]
+    revised = [copy if s == REPO / name else s for s in revised]
+    blacklist = work / "blacklist.txt"
+    blacklist.write_text("".join(f"{item}\n" for item in unpaired))
+    return gold, revised, blacklist
+
+
+def structural(module, mutant, sources, work, parameters, timeout, row_id=None, row=None):
     """Equivalence by register pairing; returns PASS, FAIL or TIMEOUT."""
+    overrides = " ".join(f"-G {item}" for item in parameters)
+    files = " ".join(str(s) for s in sources)
+    if len(sources) == 1:
+        reads = [f"read_slang -I {INCLUDE} {overrides} --top {module} {files}",
+                 f"rename {module} gold",
+                 "design -stash gold",
+                 f"read_slang -I {INCLUDE} {overrides} --top {module}_mutant {mutant}",
+                 f"rename {module}_mutant revised",
+                 "design -stash revised"]
+        flat = ["setundef -undriven -anyseq"]
+        blacklist = None
+    else:
+        gold, revised, blacklist = observed(row_id, row, sources, mutant, work)
+        reads = [f"read_slang -I {INCLUDE} {overrides} --top {module} " + " ".join(str(s) for s in gold),
+                 f"hierarchy -top {module}", "proc", "flatten", "memory_map",
+                 f"rename {module} gold",
+                 "design -stash gold",
+                 f"read_slang -I {INCLUDE} {overrides} --top {module}_mutant "
+                 + " ".join(str(s) for s in revised),
+                 f"hierarchy -top {module}_mutant", "proc", "flatten", "memory_map",
+                 f"rename {module}_mutant revised",
+                 "design -stash revised"]
+        # both copies must read the same value past the end of a vector, so
+        # it is fixed rather than left free in each
+        flat = ["setundef -undriven -zero", "setundef -zero"]
+    make = "equiv_make gold revised equiv"
+    if blacklist:
+        make = f"equiv_make -blacklist {blacklist} gold revised equiv"
+    script = "\n".join([
+        *reads,
+        "design -copy-from gold -as gold gold",
+        "design -copy-from revised -as revised revised",
+        "proc",
+        "opt_clean",
+        "async2sync",
+        *flat,
+        # the last pass of a loop leaves its temporaries with values that no
+        # output reads, and pairing them by name would fail the proof
+        "opt_clean -purge",
+        make,
+        "hierarchy -top equiv",
+        "equiv_simple -seq 2",
+        "equiv_induct -seq 1",
+        "equiv_status -assert",
+        "",
+    ])
+    (work / "equiv.ys").write_text(script)
+    try:
+        result = subprocess.run(["yosys", "-q", "-l", str(work / "equiv.log"), str(work / "equiv.ys")],
+                                cwd=work, timeout=timeout, stdout=subprocess.DEVNULL,
+                                stderr=subprocess.DEVNULL)
+    except subprocess.TimeoutExpired:
+        return "TIMEOUT"
+    return "PASS" if result.returncode == 0 else "FAIL"
+
+
+def structural_parent(module, mutant, sources, work, parameters, timeout, parent=None):
+    """Equivalence by register pairing in the parent of the mutated module;
+    returns PASS, FAIL or TIMEOUT."""
     overrides = " ".join(f"-G {item}" for item in parameters)
     files = " ".join(str(s) for s in sources)
     top, unpaired, depth = module, [], 1
@@ -263,8 +363,12 @@ def main():
         print(f"row {args.row}: {module} {status}")
         sys.exit(0 if status == "PASS" else 1)
     if args.method == "structural":
-        status = structural(module, mutant, sources, work, args.param, args.timeout,
-                            PARENT_OPTIONS.get(args.row))
+        if args.row in PARENT_OPTIONS:
+            status = structural_parent(module, mutant, sources, work, args.param, args.timeout,
+                                       PARENT_OPTIONS[args.row])
+        else:
+            status = structural(module, mutant, sources, work, args.param, args.timeout,
+                                args.row, row)
         print(f"row {args.row}: {module} {status}")
         sys.exit(0 if status == "PASS" else 1)
     port_list = ports(module, sources, work, args.param)
