@@ -1,10 +1,14 @@
-"""Build and run one cocotb testbench on Verilator.
+"""Build and run one cocotb testbench on Verilator or the team simulator.
 
 Every unit and top-level pytest file calls run_cocotb(); it builds into
 build/<name>/ below the repository root and fails the pytest case when a
 cocotb test fails or the simulator exits abnormally. A build is made once:
 concurrent pytest workers wait on a lock, and a stamp of the sources and
 options lets later cases reuse the simulator.
+
+CS_SIM=team (or the simulator argument) runs the testbench in the team
+simulator instead, whose commands stand in tools/team_sim.py. It compiles
+with every run, so it keeps no build, and it measures no line coverage.
 
 With CS_COVERAGE=1 in the environment (``make test`` sets it) every
 simulator is built with Verilator's line coverage, which also counts each
@@ -14,9 +18,12 @@ where ``make coverage`` merges them.
 
 import fcntl
 import hashlib
+import importlib.util
 import os
 import re
 import shutil
+import subprocess
+import sys
 import tempfile
 import xml.etree.ElementTree as ElementTree
 import zlib
@@ -29,8 +36,27 @@ RTL_INCLUDE = REPO / "rtl" / "include"
 COVERAGE_DIR = REPO / "build" / "coverage"
 
 
+SIMULATORS = ("verilator", "team")
+
+
 def coverage_on():
     return os.environ.get("CS_COVERAGE", "0") == "1"
+
+
+def simulator_choice(simulator=None):
+    """The simulator named by the caller, else by CS_SIM, else Verilator."""
+    choice = simulator or os.environ.get("CS_SIM", "").strip() or "verilator"
+    assert choice in SIMULATORS, f"unknown simulator {choice!r}, give one of {SIMULATORS}"
+    return choice
+
+
+def team_simulator():
+    """The hook that holds the team simulator's commands."""
+    spec = importlib.util.spec_from_file_location("team_sim", REPO / "tools" / "team_sim.py")
+    hook = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(hook)
+    assert hook.available(), "the team simulator is not installed"
+    return hook
 
 
 def _coverage_file(name, test_module, testcase, seed, run_dir):
@@ -120,14 +146,18 @@ def _stamp(sources, options):
 
 
 def build_cocotb(name, toplevel, sources, parameters=None, defines=None,
-                 extra_args=None, waves=False, public_all=True, make_vars=()):
+                 extra_args=None, waves=False, public_all=True, make_vars=(), simulator=None):
     """Build `toplevel` into build/<name>/ unless an identical build exists.
 
     Returns the runner, ready for test(). The lock serializes pytest workers
     that need the same simulator, and the stamp is written only after a
-    build succeeded.
+    build succeeded. The team simulator builds with every run, so here it
+    only elaborates the design and returns None.
     """
     build_dir = REPO / "build" / name
+    if simulator_choice(simulator) == "team":
+        _check_team(name, toplevel, sources, parameters, defines)
+        return None
     if shutil.which("ccache"):
         # paths are rewritten relative to the tree, so copies of the tree made
         # for mutants share the compiled objects
@@ -190,7 +220,7 @@ def build_cocotb(name, toplevel, sources, parameters=None, defines=None,
 def run_cocotb(name, toplevel, sources, test_module, parameters=None,
                defines=None, testcase=None, seed=1, extra_args=None,
                test_dir=None, extra_env=None, waves=False, public_all=True,
-               make_vars=(), run_dir=None):
+               make_vars=(), run_dir=None, simulator=None):
     """Build `toplevel` from `sources` and run the cocotb module `test_module`.
 
     `name` names the build folder. `test_dir` is the folder holding the
@@ -198,9 +228,15 @@ def run_cocotb(name, toplevel, sources, test_module, parameters=None,
     `public_all` false only the toplevel's signals and the probes marked
     public in the sources are visible to the test. `run_dir` names a folder
     below the build folder for this run's results, so several pytest cases
-    can share one simulator at once.
+    can share one simulator at once. `simulator` is "verilator" or "team"
+    (see simulator_choice); `extra_args`, `public_all` and `make_vars` apply
+    to Verilator only.
     """
     build_dir = REPO / "build" / name
+    if simulator_choice(simulator) == "team":
+        _run_team(name, toplevel, sources, test_module, parameters, defines, testcase, seed,
+                  test_dir, extra_env, waves, run_dir)
+        return
     runner = build_cocotb(name, toplevel, sources, parameters=parameters, defines=defines,
                           extra_args=extra_args, waves=waves, public_all=public_all,
                           make_vars=make_vars)
@@ -230,3 +266,79 @@ def run_cocotb(name, toplevel, sources, test_module, parameters=None,
     total, failed = _failures(results)
     assert total > 0, f"{name}: no cocotb test ran (CS_RAND_SEED={rand_seed})"
     assert not failed, f"{name}: failed {failed} (CS_RAND_SEED={rand_seed})"
+
+
+def _pythonpath(test_dir):
+    # the same module path as the Verilator runner gives its simulator
+    paths = [str(REPO / "dv"), str(test_dir or Path.cwd())]
+    paths += [p for p in os.environ.get("PYTHONPATH", "").split(os.pathsep) if p]
+    paths += [p for p in sys.path if p]
+    return os.pathsep.join(dict.fromkeys(paths))
+
+
+def _test_filter(testcase):
+    # the filter that cocotb's own runner makes of a testcase name
+    names = [item.strip() for item in testcase.split(",") if item.strip()]
+    return r"\.(" + "|".join(rf".*{re.escape(item)}" for item in names) + ")$"
+
+
+def _current_case():
+    case = os.environ.get("PYTEST_CURRENT_TEST", "")
+    case = case.rsplit(":", 1)[-1].split(" ", 1)[0] if case else "run"
+    return re.sub(r"[^A-Za-z0-9_.\[\]-]+", "_", case)
+
+
+def _check_team(name, toplevel, sources, parameters, defines):
+    hook = team_simulator()
+    build_dir = REPO / "build" / name
+    build_dir.mkdir(parents=True, exist_ok=True)
+    command = hook.check_command(toplevel, [str(s) for s in sources], includes=[RTL_INCLUDE],
+                                 defines=defines or {}, parameters=parameters or {})
+    log = build_dir / "check.log"
+    completed = subprocess.run(command, cwd=build_dir, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                               text=True, env={**os.environ, **hook.environment()})
+    log.write_text(completed.stdout)
+    sys.stdout.write(completed.stdout)
+    assert completed.returncode == 0, f"{name}: the team simulator cannot elaborate the design, see {log}"
+
+
+def _run_team(name, toplevel, sources, test_module, parameters, defines, testcase, seed,
+              test_dir, extra_env, waves, run_dir):
+    hook = team_simulator()
+    work = REPO / "build" / name / (run_dir or "")
+    work.mkdir(parents=True, exist_ok=True)
+    case = _current_case()
+    results = work / f"{case}.result.xml"
+    log = work / f"{case}.log"
+    results.unlink(missing_ok=True)
+
+    rand_seed = random_state_seed(f"{name}/{run_dir or ''}/{testcase or test_module}/{seed}")
+    env = dict(os.environ)
+    env.update(extra_env or {})
+    env.update(hook.environment())
+    env.update({
+        "PYTHONPATH": _pythonpath(test_dir),
+        "COCOTB_TEST_MODULES": test_module,
+        "COCOTB_TOPLEVEL": toplevel,
+        "TOPLEVEL_LANG": "verilog",
+        "COCOTB_RANDOM_SEED": str(seed),
+        "COCOTB_RESULTS_FILE": str(results),
+    })
+    env.pop("COCOTB_TEST_FILTER", None)
+    if testcase:
+        env["COCOTB_TEST_FILTER"] = _test_filter(testcase)
+
+    command = hook.run_command(toplevel, [str(s) for s in sources], rand_seed, includes=[RTL_INCLUDE],
+                               defines=defines or {}, parameters=parameters or {},
+                               waves_file=work / "dump.vcd" if waves else None)
+    completed = subprocess.run(command, cwd=work, env=env, stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, text=True, errors="replace")
+    log.write_text(completed.stdout)
+    sys.stdout.write(completed.stdout)
+
+    where = f"(CS_RAND_SEED={rand_seed}, see {log})"
+    assert results.exists(), f"{name}: the team simulator left no results, exit {completed.returncode} {where}"
+    total, failed = _failures(results)
+    assert total > 0, f"{name}: no cocotb test ran {where}"
+    assert not failed, f"{name}: failed {failed} {where}"
+    assert completed.returncode == 0, f"{name}: the team simulator exited with {completed.returncode} {where}"
