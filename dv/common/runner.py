@@ -277,8 +277,9 @@ def _pythonpath(test_dir):
 
 
 def _test_filter(testcase):
-    # the filter that cocotb's own runner makes of a testcase name
-    names = [item.strip() for item in testcase.split(",") if item.strip()]
+    # the filter that cocotb's own runner makes of a testcase name or list
+    names = testcase.split(",") if isinstance(testcase, str) else list(testcase)
+    names = [item.strip() for item in names if item.strip()]
     return r"\.(" + "|".join(rf".*{re.escape(item)}" for item in names) + ")$"
 
 
