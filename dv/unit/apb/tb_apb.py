@@ -259,8 +259,12 @@ async def short_presetn_during_access(dut):
     env, model = await setup(dut, 26, pclk_ns=3.1)
     await env.apb(True, CT_EN, 0x155)
     start = cocotb.start_soon(env.apb(True, CT_EN, 0x2AA))
-    while not int(dut.u_apb.apb_cfg_valid.value):
+    for _ in range(100):
+        if int(dut.u_apb.apb_cfg_valid.value):
+            break
         await RisingEdge(dut.clk)
+    else:
+        raise AssertionError("the bridge never passed the write to the core")
     await Timer(100, unit="ps")
     dut.presetn.value = 0
     await Timer(3300, unit="ps")

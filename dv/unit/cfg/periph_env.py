@@ -341,10 +341,12 @@ class Periph:
         dut.egr_cfg_valid.value = 1
         dut.egr_cfg_hdr.value = hdr
         dut.egr_cfg_data.value = data
-        while True:
+        for _ in range(200):
             await RisingEdge(dut.clk)
             if int(dut.cfg_egr_ready.value):
                 break
+        else:
+            raise AssertionError("configuration request not accepted")
         dut.egr_cfg_valid.value = 0
 
     async def config(self, write, func, dw, data=0, be=0xF, bus=None, dev=None,
