@@ -184,6 +184,37 @@ async def rst_n_in_traffic(dut):
 
 
 @cocotb.test()
+async def short_rst_n_during_request(dut):
+    """A core reset shorter than a pclk cycle, just after the APB side raised
+    its request, ends the transfer with PSLVERR. The request was raised
+    before the reset, so the core never executes it after the release."""
+    env, _ = await setup(dut, 28, pclk_ns=11.1)
+    start = cocotb.start_soon(env.apb(True, CT_EN, 0x3FF))
+    for _ in range(10):
+        await RisingEdge(dut.pclk)
+        await ReadOnly()
+        if int(dut.u_apb.req_q.value):
+            break
+    else:
+        raise AssertionError("the bridge never raised its request")
+    await Timer(200, unit="ps")
+    dut.rst_n.value = 0
+    await Timer(1000, unit="ps")
+    dut.rst_n.value = 1
+    _, err = await start
+    assert err == 1, "the transfer across the core reset did not end in PSLVERR"
+
+    # the core executes nothing while the request falls
+    executed = 0
+    for _ in range(20):
+        await RisingEdge(dut.clk)
+        executed += int(dut.u_apb.apb_cfg_valid.value)
+    assert executed == 0, "the core executed the request raised before its reset"
+    rdata, err = await env.apb(False, CT_EN)
+    assert (rdata, err) == (0, 0), f"CT_EN {rdata:#x} after the reset"
+
+
+@cocotb.test()
 async def config_and_apb_same_register(dut):
     env, model = await setup(dut, 24)
     grants = []
