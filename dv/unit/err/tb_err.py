@@ -87,6 +87,13 @@ async def aer_status_and_log(dut):
     await env.cycles(4)
     assert await cfg_read(env, 6, 68) == (1 | 1 << 6 | 1 << 14)
 
+    # only a write to the status register itself clears its bits
+    await cfg_write(env, model, 6, 65, 0xFFFFFFFF)
+    await cfg_write(env, model, 6, 71, 0xFFFFFFFF)
+    assert await cfg_read(env, 6, 68) == (1 | 1 << 6 | 1 << 14)
+    await cfg_write(env, model, 6, 68, 1 << 6)
+    assert await cfg_read(env, 6, 68) == (1 | 1 << 14)
+
 
 @cocotb.test()
 async def error_messages(dut):
