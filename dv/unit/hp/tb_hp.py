@@ -181,7 +181,8 @@ async def hotplug_interrupt(dut):
     env = await setup(dut, 43)
     slot = 6
     env.messages.clear()
-    await slot_control(env, slot, 1 << HPIE | 1 << PDCE | 0x3C0)
+    # the other enables have no event behind them, so no interrupt yet
+    await slot_control(env, slot, 1 << HPIE | 1 << PDCE | 1 << ABPE | 1 << PFDE | 1 << MRLSCE | 0x3C0)
     await env.cycles(CMD_CYCLES + 4)
     assert env.messages == []
 
