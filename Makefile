@@ -83,15 +83,18 @@ formal:
 	$(PYTHON) formal/run.py --mutants "$(MUTANTS_EQUIV)"
 	@$(MAKE) -s formal-sim
 
-# CI runs a fixed subset of the mutant table, rows that a short unit test
-# kills; make mutants-all runs every row
-MUTANTS_CI := 2 4 6 9 11 15 18 21 24 26 32 36 37 38
+# every row of the mutant table against its test in the team simulator, one
+# row per core; the rows of MUTANTS_EQUIV count as proved only with a passing
+# result of the last make formal
+MUTANTS_SIM ?= team
+MUTANTS_JOBS ?= $(shell nproc)
+MUTANTS_TIMEOUT ?= 600
 
 mutants:
-	CS_COVERAGE=0 $(PYTHON) scripts/mutants.py run --rows "$(MUTANTS_CI)"
+	$(PYTHON) scripts/mutants.py run --all --simulator $(MUTANTS_SIM) --jobs $(MUTANTS_JOBS) \
+		--timeout $(MUTANTS_TIMEOUT) --proved "$(MUTANTS_EQUIV)"
 
-mutants-all:
-	CS_COVERAGE=0 $(PYTHON) scripts/mutants.py run --units "$(UNITS)"
+mutants-all: mutants
 
 mutants-draw:
 	$(PYTHON) scripts/mutants.py draw --units "$(UNITS)"

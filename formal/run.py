@@ -5,7 +5,8 @@ Usage: run.py [--jobs N] [--mutants "ROW ..."] [NAME ...]
 
 Each formal/<unit>/<name>.sby runs in build/formal/<name>/. A proof passes
 only when SymbiYosys reports PASS; a bounded run states its depth, and an
-undecided or failed run fails the target.
+undecided or failed run fails the target. The results of the run, one line
+a proof, go to build/formal/results.txt.
 """
 import argparse
 import os
@@ -75,6 +76,8 @@ def main():
         print("formal: no proof found")
         return 1
     BUILD.mkdir(parents=True, exist_ok=True)
+    results = BUILD / "results.txt"
+    results.unlink(missing_ok=True)
 
     jobs = []
     with ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
@@ -92,11 +95,16 @@ def main():
                          pool.submit(equivalence, row, arguments.timeout)))
 
     failed = False
+    lines = []
     print(f"{'proof':24s} {'kind':26s} {'result':8s} {'time':>7s}")
     for name, kind, future in jobs:
         status, seconds = future.result()
         print(f"{name:24s} {kind:26s} {status:8s} {seconds:6.0f}s")
+        lines.append(f"{name}\t{status}\t{seconds:.0f}\n")
         failed = failed or status != "PASS"
+
+    # the mutant runner reads the equivalence results back from this file
+    results.write_text("".join(lines))
     print("formal: FAIL" if failed else "formal: PASS")
     return 1 if failed else 0
 

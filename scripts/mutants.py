@@ -3,10 +3,9 @@
 
 usage: mutants.py draw --units "U ..."   top up each unit's share of rows
        mutants.py prune                  drop rows whose line is gone
-       mutants.py run --units "U ..." [--rows "ID ..."]
-                                         apply each row of these units (or
-                                         the rows given) to a copy and run
-                                         its catching test
+       mutants.py run --all | --units "U ..." | --rows "ID ..."
+                      [--simulator team|verilator] [--jobs N]
+                      [--proved "ID ..."] [--timeout SECONDS]
 
 The table is dv/mutants/mutants.tsv. Every row is a deliberate test bug,
 applied to a copy of the tree and never to the product. Lines are drawn with
@@ -14,28 +13,48 @@ shuf from a random source made from the seed in the row's draw column, half
 from control lines, and most of a unit's rows from its focus lines (FOCUS).
 Each line's fault is chosen from OPERATORS. A row leaves the table only when
 its mutant does not build or its line is gone; a later draw only adds rows.
-A mutant that does not build, whose line is gone or whose test does not run
-counts as a failure of the run, never as a kill.
+
+run copies the tree below build/mutants/<id>/ for each row, applies the row
+and runs the row's test there with pytest, on as many rows at a time as
+--jobs gives (one per core by default). --simulator sets CS_SIM for the
+pytest run, so the cocotb runner takes the team simulator, which compiles
+and runs a unit testbench in seconds, or Verilator. A row is killed only when
+a cocotb test fails (an assertion, a scoreboard, a bound checker or the
+cycle watchdog). A build error, a test that does not run or is skipped, a
+line that is gone and a row that outlasts --timeout are failures of the run,
+never kills. The rows given with --proved are not run: each counts as proved
+when the last make formal left a passing result for it in
+build/formal/results.txt, newer than the table and the RTL, and fails
+otherwise. A surviving row with a waiver counts as waived. The run prints a
+line per row and then the counts, writes both to build/mutants.txt, and
+fails on any row that is neither killed, proved nor waived, or on more than
+MAX_WAIVED waived rows.
 """
 
 import argparse
 import concurrent.futures
 import csv
 import hashlib
+import importlib.util
 import math
 import os
 import random
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import tempfile
+import time
 from pathlib import Path
 
 REPO = Path(__file__).resolve().parents[1]
 TABLE = REPO / "dv" / "mutants" / "mutants.tsv"
 WORK = REPO / "build" / "mutants"
 RESULTS = REPO / "build" / "mutants.txt"
+FORMAL_RESULTS = REPO / "build" / "formal" / "results.txt"
+STATUSES = ["killed", "proved", "waived", "survived", "unproved", "no build", "no run"]
+MAX_WAIVED = 2
 FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new",
           "test", "waiver", "draw"]
 
@@ -276,7 +295,32 @@ def copy_tree(target):
     shutil.copytree(REPO, target, ignore=ignore)
 
 
-def run_one(row):
+def pytest_run(command, cwd, env, timeout):
+    """Run pytest in a process group of its own, so that a time-out also ends
+    the simulator it started. Returns the exit code (None on a time-out) and
+    the output."""
+    process = subprocess.Popen(command, cwd=cwd, env=env, stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, text=True, start_new_session=True)
+    try:
+        output, _ = process.communicate(timeout=timeout)
+        return process.returncode, output
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        output, _ = process.communicate()
+        return None, output
+
+
+# a cocotb test that failed (an assertion of the test, a scoreboard, a bound
+# checker or the cycle watchdog), from the runner's message or cocotb's
+# closing summary, which Verilator's run leaves when it stops on a failure;
+# any other failure of the pytest run is no kill
+COCOTB_FAILED = re.compile(r": failed \[|\*\* TESTS=\d+ PASS=\d+ FAIL=[1-9]")
+
+
+def run_one(row, simulator, timeout, build_jobs):
+    """Apply a row to a copy of the tree and run its test there. Returns the
+    status, a detail and the seconds taken."""
+    start = time.monotonic()
     target = WORK / row["id"]
     copy_tree(target)
     path = target / row["file"]
@@ -284,57 +328,142 @@ def run_one(row):
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
         shutil.rmtree(target, ignore_errors=True)
-        return "line gone", ""
+        return "no run", "line gone", time.monotonic() - start
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
-    proc = subprocess.run([sys.executable, "-m", "pytest", "-x", "-q",
-                           "-p", "no:cacheprovider", *row["test"].split()],
-                          cwd=target, capture_output=True, text=True)
-    output = proc.stdout + proc.stderr
+
+    # a row may name a test of the long regression, which CI would skip
+    env = dict(os.environ, CS_SIM=simulator, CS_COVERAGE="0", CS_LONG="1")
+    env.setdefault("CS_BUILD_JOBS", str(build_jobs))
+    command = [sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider",
+               *row["test"].split()]
+    returncode, output = pytest_run(command, target, env, timeout)
     shutil.rmtree(target, ignore_errors=True)
+    (WORK / f"{row['id']}.log").write_text(output)
+    seconds = time.monotonic() - start
+
     failed = re.findall(r"^FAILED (\S+)", output, re.MULTILINE)
     detail = failed[0] if failed else ""
-    if proc.returncode == 0:
-        return ("waived" if row["waiver"] else "survived"), detail
-    if "CalledProcessError" in output:
-        return "no build", detail
-    if "no tests ran" in output or proc.returncode not in (1,):
-        return "no run", detail
-    return "killed", detail
+    if returncode is None:
+        return "no run", f"time-out after {timeout} s", seconds
+    if returncode == 0 and not re.search(r"\b[1-9]\d* passed", output):
+        return "no run", "no test ran", seconds
+    if returncode == 0:
+        return ("waived" if row["waiver"] else "survived"), detail, seconds
+    if returncode == 1 and COCOTB_FAILED.search(output):
+        return "killed", detail, seconds
+    if re.search(r"CalledProcessError|cannot elaborate|^%Error", output, re.MULTILINE):
+        return "no build", detail, seconds
+    tail = [line for line in output.splitlines() if line.strip()][-1:] or ["no output"]
+    return "no run", detail or tail[0][:120], seconds
 
 
-def run(units, jobs, ids=None):
-    rows = [row for row in read_table()
-            if (row["id"] in ids if ids else row["unit"] in units)]
-    if ids:
-        rows.sort(key=lambda row: ids.index(row["id"]))
-    if ids and len(rows) != len(ids):
-        missing = sorted(set(ids) - {row["id"] for row in rows}, key=int)
-        print(f"mutants: rows {' '.join(missing)} are not in the table")
-        return 1
+def formal_results():
+    """Rows that make formal proved, read from its results file; a file older
+    than the table or the RTL is out of date and proves nothing."""
+    if not FORMAL_RESULTS.exists():
+        return {}, f"{FORMAL_RESULTS.relative_to(REPO)} is missing"
+    written = FORMAL_RESULTS.stat().st_mtime
+    newest = max(path.stat().st_mtime for path in
+                 [TABLE, *REPO.glob("rtl/**/*.v"), *REPO.glob("rtl/**/*.vh")])
+    if newest > written:
+        return {}, f"{FORMAL_RESULTS.relative_to(REPO)} is older than the table or the RTL"
+    results = {}
+    for line in FORMAL_RESULTS.read_text().splitlines():
+        match = re.match(r"mutant (\d+)\t(\S+)", line)
+        if match:
+            results[match.group(1)] = match.group(2)
+    return results, ""
+
+
+def simulator_missing(simulator):
+    if simulator != "team":
+        return shutil.which("verilator") is None
+    spec = importlib.util.spec_from_file_location("team_sim", REPO / "tools" / "team_sim.py")
+    hook = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(hook)
+    return not hook.available()
+
+
+def run(rows, jobs, simulator, proved, timeout):
     if not rows:
-        print("mutants: 0 passed, 0 failed")
-        return 0
+        print("mutants: no row to run")
+        return 1
+    if simulator_missing(simulator):
+        print(f"mutants: the {simulator} simulator is not installed")
+        return 1
+    results_by_row = {}
+    to_run = [row for row in rows if row["id"] not in proved]
+    if len(to_run) < len(rows):
+        passes, problem = formal_results()
+        for row in rows:
+            if row["id"] in proved:
+                status = passes.get(row["id"])
+                detail = problem or ("no result" if status is None else f"formal {status}")
+                results_by_row[row["id"]] = ("proved" if status == "PASS" else "unproved",
+                                             detail, 0.0)
+                print(row_line(row, *results_by_row[row["id"]]), flush=True)
+
     RESULTS.parent.mkdir(parents=True, exist_ok=True)
-    failed = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool, \
-            RESULTS.open("w") as log:
-        futures = {pool.submit(run_one, row): row for row in rows}
+    build_jobs = max(1, len(os.sched_getaffinity(0)) // max(1, jobs))
+    start = time.monotonic()
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        futures = {pool.submit(run_one, row, simulator, timeout, build_jobs): row
+                   for row in to_run}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
-            status, detail = future.result()
-            if status not in ("killed", "waived"):
-                failed += 1
-            line = (f"{row['id']:>3} {row['unit']:<7} {status:<9} "
-                    f"{row['file']}:{row['line']}  {row['old']}  ->  {row['new']}")
-            if detail:
-                line += f"  [{detail}]"
-            print(line, flush=True)
-            log.write(line + "\n")
-            log.flush()
-    print(f"mutants: {len(rows) - failed} passed, {failed} failed")
-    return 1 if failed else 0
+            results_by_row[row["id"]] = future.result()
+            print(row_line(row, *results_by_row[row["id"]]), flush=True)
+    wall = time.monotonic() - start
+
+    counts = {status: 0 for status in STATUSES}
+    with RESULTS.open("w") as log:
+        for row in sorted(rows, key=lambda row: int(row["id"])):
+            status, detail, seconds = results_by_row[row["id"]]
+            counts[status] += 1
+            log.write(row_line(row, status, detail, seconds) + "\n")
+        summary = (f"mutants: {len(rows)} rows, "
+                   + ", ".join(f"{counts[status]} {status}" for status in STATUSES)
+                   + f", {wall:.0f} s on {jobs} jobs with the {simulator} simulator")
+        log.write(summary + "\n")
+    print(summary)
+
+    failures = sum(counts[status] for status in STATUSES
+                   if status not in ("killed", "proved", "waived"))
+    if counts["waived"] > MAX_WAIVED:
+        print(f"mutants: FAIL, {counts['waived']} rows waived, at most {MAX_WAIVED} may be")
+        return 1
+    if failures:
+        print(f"mutants: FAIL, {failures} rows neither killed, proved nor waived")
+        return 1
+    print("mutants: PASS")
+    return 0
+
+
+def row_line(row, status, detail, seconds):
+    line = (f"{row['id']:>3} {row['unit']:<7} {status:<9} {seconds:5.0f} s  "
+            f"{row['file']}:{row['line']}")
+    if detail:
+        line += f"  [{detail}]"
+    return line
+
+
+def select(args):
+    table = read_table()
+    ids = args.rows.split()
+    if ids:
+        rows = [row for row in table if row["id"] in ids]
+        missing = sorted(set(ids) - {row["id"] for row in rows}, key=int)
+        if missing:
+            raise SystemExit(f"mutants: rows {' '.join(missing)} are not in the table")
+        rows.sort(key=lambda row: ids.index(row["id"]))
+        return rows
+    if args.all:
+        # top-level rows take longest, so they start first
+        return sorted(table, key=lambda row: (not row["test"].startswith("dv/top"), int(row["id"])))
+    units = [unit for unit in args.units.split() if unit in SHARES]
+    return [row for row in table if row["unit"] in units]
 
 
 def main():
@@ -342,16 +471,21 @@ def main():
     parser.add_argument("action", choices=["draw", "run", "prune"])
     parser.add_argument("--units", default="")
     parser.add_argument("--rows", default="", help="row ids, instead of whole units")
+    parser.add_argument("--all", action="store_true", help="every row of the table")
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
+    parser.add_argument("--simulator", choices=["team", "verilator"],
+                        default=os.environ.get("CS_SIM") or "verilator")
+    parser.add_argument("--proved", default="",
+                        help="rows that count as proved when make formal passed them")
+    parser.add_argument("--timeout", type=int, default=1800, help="seconds a row may take")
     args = parser.parse_args()
-    units = [unit for unit in args.units.split() if unit in SHARES]
     if args.action == "prune":
         prune()
         return 0
     if args.action == "draw":
-        draw(units)
+        draw([unit for unit in args.units.split() if unit in SHARES])
         return 0
-    return run(units, args.jobs, args.rows.split())
+    return run(select(args), args.jobs, args.simulator, set(args.proved.split()), args.timeout)
 
 
 if __name__ == "__main__":
