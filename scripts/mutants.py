@@ -295,12 +295,17 @@ def copy_tree(target):
     shutil.copytree(REPO, target, ignore=ignore)
 
 
+# rows whose pytest runs now, ended with the run if it is stopped
+RUNNING = set()
+
+
 def pytest_run(command, cwd, env, timeout):
     """Run pytest in a process group of its own, so that a time-out also ends
     the simulator it started. Returns the exit code (None on a time-out) and
     the output."""
     process = subprocess.Popen(command, cwd=cwd, env=env, stdout=subprocess.PIPE,
                                stderr=subprocess.STDOUT, text=True, start_new_session=True)
+    RUNNING.add(process)
     try:
         output, _ = process.communicate(timeout=timeout)
         return process.returncode, output
@@ -308,6 +313,17 @@ def pytest_run(command, cwd, env, timeout):
         os.killpg(process.pid, signal.SIGKILL)
         output, _ = process.communicate()
         return None, output
+    finally:
+        RUNNING.discard(process)
+
+
+def stop_running(*_):
+    for process in list(RUNNING):
+        try:
+            os.killpg(process.pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+    os._exit(1)
 
 
 # a cocotb test that failed (an assertion of the test, a scoreboard, a bound
@@ -407,6 +423,8 @@ def run(rows, jobs, simulator, proved, timeout):
 
     RESULTS.parent.mkdir(parents=True, exist_ok=True)
     build_jobs = max(1, len(os.sched_getaffinity(0)) // max(1, jobs))
+    signal.signal(signal.SIGTERM, stop_running)
+    signal.signal(signal.SIGINT, stop_running)
     start = time.monotonic()
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         futures = {pool.submit(run_one, row, simulator, timeout, build_jobs): row
