@@ -77,7 +77,8 @@ elab: elab-gates
 
 # proofs at small sizes, the equivalence of the waived mutants, then the
 # same properties in the simulator on random stimulus
-MUTANTS_EQUIV := 25 28 30 53 113
+
+MUTANTS_EQUIV := 25 28 30 53 113 119 121 124
 
 formal:
 	$(PYTHON) formal/run.py --mutants "$(MUTANTS_EQUIV)"

@@ -21,6 +21,7 @@ from pathlib import Path
 REPO = Path(__file__).resolve().parents[1]
 HERE = Path(__file__).resolve().parent
 BUILD = REPO / "build" / "formal"
+TIEOFF_ROWS = ("119", "121", "124")
 
 
 def settings(sby):
@@ -52,8 +53,10 @@ def prove(sby, timeout):
 
 def equivalence(row, timeout):
     start = time.monotonic()
+    # a tie-off of the top level is proved on the unit that it feeds
+    script = "tieoff.py" if row in TIEOFF_ROWS else "equiv.py"
     try:
-        result = subprocess.run([sys.executable, str(HERE / "mutants" / "equiv.py"), str(row)],
+        result = subprocess.run([sys.executable, str(HERE / "mutants" / script), str(row)],
                                 timeout=timeout, stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT)
         status = "PASS" if result.returncode == 0 else "FAIL"
     except subprocess.TimeoutExpired:
