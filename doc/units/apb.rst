@@ -106,6 +106,9 @@ config_and_apb_same_register      a configuration write and an APB write to     
 short_presetn_during_access       a 3.3 ns ``presetn`` while the core holds a       pass
                                   write, then a read in the first cycle after it;
                                   the read returns the written value
+short_rst_n_during_request        a 1 ns ``rst_n`` just after the request rises,    pass
+                                  at ``pclk`` 11.1 ns: PSLVERR, and the core
+                                  executes nothing after the release
 one_bit_outputs_after_reset       a write and then a read to an error register,     pass
                                   each followed by both resets; every one-bit
                                   output of ``cs_apb`` and ``cs_cfg`` is the

@@ -167,7 +167,8 @@ test                             what it checks                                 
 ===============================  ========================================================  ======
 aer_status_and_log               routing of UP and slot events to their functions,         pass
                                  first error pointer and header log, masked errors,
-                                 Device Status, correctable status
+                                 Device Status, correctable status, which only a
+                                 write to itself clears
 error_messages                   ERR_FATAL under SERR#, the upstream bridge's Bridge       pass
                                  Control gating a downstream bridge's ERR_COR, slot
                                  message forwarding and Received System Error

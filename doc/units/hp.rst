@@ -109,7 +109,8 @@ sideband_events             presence, button, MRL, power fault and DL_Active    
                             events and states, power removal on MRL open
 power_and_indicators        Power Controller Control, PERST# delay, indicators,       pass
                             Command Completed
-hotplug_interrupt           INTx message on presence change, Interrupt Disable,       pass
+hotplug_interrupt           no INTx while the enabled events have not occurred,       pass
+                            INTx message on presence change, Interrupt Disable,
                             deassert on clear
 reset_with_sideband         inputs present at reset raise no event, an open MRL or    pass
                             a fault at reset never lets power on
