@@ -375,19 +375,22 @@ Weaknesses
        hand start on a ``pclk`` edge, except the read during reset of
        ``reset_under_traffic``, which now waits for one.
    * - mutants
-     - Rows 20, 45, 53 and 113 are waived. Row 20 is killed only in the
-       four-state simulator (``make formal-sim``), where its extra loop pass
-       makes every free count unknown; the Verilator unit test cannot see it.
+     - Rows 20, 45, 53 and 113 are waived. Row 20 is killed by its unit test
+       on the team simulator, which ``make mutants`` uses, where its extra
+       loop pass makes every free count unknown; on Verilator it survives.
        Rows 45, 53 and 113 are equivalent wherever the rest of the switch can
        take them, which the equivalence script cannot prove. Row 25 is proved
-       equivalent with one slot only. Rows 28 and 30 are proved equivalent.
+       equivalent with one slot only. Rows 28 and 30 are proved equivalent,
+       and rows 119, 121 and 124 by the tie-off check of ``make formal``.
        Rows 86, 90, 106, 115, 125 and 127 survive: no test stalls the reader
        of a live port's held range on the last beat of a TLP when a replay is
-       asked for (row 127), and the others were not yet examined. 29 of
-       the 92 rows of the second draw were not run by the end of the session, so
-       ``make mutants-all`` has not passed, and row 35 names a test not yet
-       confirmed to kill it. The clock gate cell ``cs_clk_gate`` is
-       instantiated by no unit.
+       asked for (row 127), and the others were not yet examined. Row 100
+       ran into the 600-second time-out of ``make mutants`` with its whole
+       test folder. ``make mutants`` runs the whole table in CI and fails
+       while any row survives or more than two are waived. Its run with two
+       jobs took 38 minutes on the shared machine, which would put CI past
+       80 minutes on two cores, until the slow rows name single tests. The
+       clock gate cell ``cs_clk_gate`` is instantiated by no unit.
 
 Continuous integration
 ----------------------

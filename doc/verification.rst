@@ -1415,6 +1415,15 @@ proof            property                          size                 kind    
 ``mutant 30``    the mutant of row 30 equals       ``cs_credit_link``   unbounded, pdr on a  27 s
                  ``cs_credit_link`` at every                            miter
                  output
+``mutant 119``   no cell reads ``cfg_egr_ready``   ``cs_egr``, every    structural,          113 s
+                                                   port but the         no reader
+                                                   management port,
+                                                   both builds
+``mutant 121``   no cell reads                     ``cs_ing``, the      structural,          45 s
+                 ``cred_ing_lim_valid``            management port,     flattened
+                                                   both builds
+``mutant 124``   no cell reads ``fo_dll_resume``   ``cs_dll`` at the    structural,          44 s
+                                                   slots' parameters    no reader
 ===============  ================================  ===================  ===================  ======
 
 The times are one run of ``formal/run.py`` with two proofs at a time, on the
@@ -1422,7 +1431,9 @@ shared machine at a load average of about 45 on eight cores, before
 ``dll_replay`` was added. The proofs and mutant equivalences took 4 minutes
 42 seconds of wall time and 3 minutes 30 seconds of processor time;
 ``dll_replay`` adds 85 seconds of processor time, so on two idle cores the
-whole set should take about 2.5 minutes. A run of the proofs alone after the
+whole set should take about 2.5 minutes. The times of mutants 119, 121 and
+124 are from a later run of ``formal/run.py --jobs 2`` with rows 25 and 30 and
+``credit_link``, at a load average of about 25. A run of the proofs alone after the
 last merge of the main branch took 2 minutes 47 seconds of wall time and
 3 minutes 2 seconds of processor time. The simulator runs of ``make
 formal-sim`` take about a minute more.
@@ -1602,9 +1613,24 @@ that the two agree in every cycle that reads the register, so the mutant's
 other registers and outputs equal the original's. Row 53 is proved this way
 on ``cs_fover``, under the read stream contract of the data link layers
 (``formal/mutants/fover_keep_shadow.sv``), in about 90 s. Without its
-whole-TLP assumption the proof fails. ``make formal`` proves the rows in
-``MUTANTS_EQUIV`` (rows 25, 28, 30, 53 and 113). Both methods report a mutant that is not equivalent: row 32 fails
-the miter in three cycles, and row 24 leaves four pairs unproven.
+whole-TLP assumption the proof fails. ``make formal`` proves the rows in ``MUTANTS_EQUIV`` of
+the Makefile (rows 25, 28, 30, 53, 113, 119, 121 and 124). Both methods report a mutant that is not equivalent: row 32
+fails the miter in three cycles, and row 24 leaves four pairs unproven.
+
+A row of ``rtl/cs_switch.v`` that changes the constant tied to one input of
+a unit instance is proved by ``formal/mutants/tieoff.py ROW`` instead.
+Yosys reads the unit at the parameters of every instance that the row
+reaches, in the full and the four-slot build, propagates constants
+(``opt -full``), removes unused logic and asserts that no cell reads the
+input. A unit whose input passes into a submodule is flattened first, and
+unflattened a submodule that takes the input counts as a reader. Nothing
+that no cell reads can change an output, so the mutant equals the original
+switch. Rows 119, 121 and 124 are proved this way. The check finds the
+reader where there is one: the management port's egress reads
+``cfg_egr_ready``, a slot's ingress reads ``cred_ing_lim_valid`` and an
+upstream port's data link layer reads ``fo_dll_resume``.
+``formal/run.py`` writes each proof's result to
+``build/formal/results.txt``, where ``make mutants`` reads it.
 
 A module with submodules is flattened for the structural method, with its
 memories as registers. A read past the end of a vector gives zero in both
@@ -1626,10 +1652,27 @@ Every row of ``dv/mutants/mutants.tsv`` is a deliberate test bug: one line
 of the RTL with one operator changed, and the test that must fail with it.
 ``scripts/mutants.py run`` copies the tree below ``build/mutants/``, applies
 the row to the copy, never to the product, and runs the row's test there
-with ``pytest -x`` and coverage off. A row is killed when its test fails,
-the testbench's cycle watchdog included. A mutant that does not build, whose
-line is gone or whose test does not run fails the run, and so does a
-survivor without a waiver.
+with ``pytest -x``, coverage off and ``CS_LONG=1``, so a row may name a test
+of the long regression. The test column names the test that kills the row,
+one pytest node wherever it is known.
+
+A row is killed only when a cocotb test fails: an assertion of the test, a
+scoreboard, a bound checker or the testbench's cycle watchdog. The runner
+reads this from the cocotb summary of the run. A mutant that does not build,
+whose line is gone, whose test does not run or is skipped, or that runs past
+the time-out (``MUTANTS_TIMEOUT``, 600 s) fails the run and never counts as
+a kill. A row listed in ``MUTANTS_EQUIV`` is not run. It counts as proved
+when ``build/formal/results.txt`` of the last ``make formal`` holds a PASS
+for it and is newer than the table and the RTL, and it fails the run
+otherwise. A surviving row with a waiver counts as waived. The run fails on
+any survivor, unproved row, mutant that does not build or test that does not
+run, and when more than two rows are waived. It prints one line per row as
+the row ends, then one line of counts::
+
+    mutants: ROWS rows, K killed, P proved, W waived, S survived, U unproved, B no build, R no run, T s on J jobs with the team simulator
+
+and writes the rows, sorted, and the counts to ``build/mutants.txt``. The
+output of each row's test is kept in ``build/mutants/<id>.log``.
 
 ============  ================================================================
 column        content
@@ -1672,14 +1715,59 @@ first cycles, or change nothing. ``mutants.py prune`` removes a row whose
 line has changed, and the next draw replaces it. A row leaves the table only
 that way or when it does not build.
 
-``make mutants`` runs the subset in ``MUTANTS_CI`` of the Makefile, which CI
-runs: rows of most units whose test is a short unit test. ``make
-mutants-all`` runs every row.
+Running the table
+~~~~~~~~~~~~~~~~~
+
+``make mutants`` runs the whole table, and CI runs it after ``make formal``.
+It runs each row's test in the team simulator (``CS_SIM=team``, which the
+cocotb runner in ``dv/common/runner.py`` hands to the hook in tools/), one
+row per core (``MUTANTS_JOBS``, by default every core), the top-level rows
+first because they take longest. The team simulator compiles and runs a unit
+testbench in a few seconds and the four-slot switch's ``main_path`` in under
+a minute, where Verilator took about two minutes for a unit row on one core
+and over ten for a top-level row, most of it building. ``MUTANTS_SIM=verilator``
+runs the same table on Verilator, and ``mutants.py run --rows "ID ..."`` runs
+single rows. ``make mutants-all`` is another name for ``make mutants``.
+
+Run time
+~~~~~~~~
+
+``make mutants MUTANTS_JOBS=2`` ran the 118 rows of the table at commit
+``02a625e`` in 38 minutes 12 seconds of wall time and 50 minutes of
+processor time, on the shared machine at a load average of about 25 on
+eight cores. The rows of ``MUTANTS_EQUIV`` were counted without a result of
+``make formal``, and rows 119, 121 and 124 were not yet proved, so the run
+failed: 102 killed, 4 waived, 9 survived, 2 unproved and one time-out. Most
+rows of the data link layer, egress, tracker, shared buffer and ordering
+queues still named a whole test folder then, and those rows took longest
+(row 89 419 s, row 12 332 s, row 127 184 s), while a row of the periphery or
+the common cells took 3 to 9 seconds and a top-level row 40 to 107 seconds.
+Row 100 ran into the 600-second time-out. From the processor time, two idle
+cores would take about 25 minutes. The table was not timed on all free
+cores, because the shared machine had none free.
+
+Simulators
+~~~~~~~~~~
+
+The rows of the configuration space, APB bridge, error logging, hot-plug
+control and common cells were run on both simulators with the same tests
+(``mutants.py run --simulator team`` and ``--simulator verilator``, two rows
+at a time). Each was killed on both by the test its row names. The team
+simulator starts every register from a random two-state value, as Verilator
+does, but keeps X where the design makes one. Row 20 is therefore killed on
+the team simulator only: its extra loop pass reads past the end of the
+registered frees, and the X that this makes fails ``a_free_conserved`` of
+the shared buffer's checker in the first cycles, where Verilator reads a
+two-state value and the row survives. Row 120 was run on both simulators
+with ``config_aer_messages`` (880 s on Verilator, most of it building).
+Rows 122 and 123 were run on Verilator only before the runner read cocotb's
+summary, where their test failed but the run did not show why, so they are
+confirmed killed on the team simulator only.
 
 Results
 ~~~~~~~
 
-Rows 1 to 33 were drawn first, and CI runs 14 of them. Rows 34 to 130 are
+Rows 1 to 33 were drawn first. Rows 34 to 130 are
 the second draw. Five of these (82, 97, 99, 101 and 104) lost their lines
 when the receive path change of the data link layer and ingress was merged
 (commit 26dcc59), and rows 125 to 130 replace them. The table below gives
