@@ -118,7 +118,17 @@ Targets not met
        crossbar into a queue's candidate (``voq_xb_cand``, -343 ps), which
        needs a registered request in the crossbar, and the ingress's ready
        into the data link layer's receive buffer (``rxb_win_q``, -331 ps).
-       doc/synthesis.rst gives the run. Every unit meets 2.5 ns alone.
+       doc/synthesis.rst gives the run. Every unit but the ingress meets
+       2.5 ns alone.
+   * - every unit meets 2.5 ns at the slow corner alone (``make
+       synth-unit``)
+     - ingress -59 ps (path report), 14 ps to spare in the layout estimate,
+       on ``b09a8c2``
+     - The room check of the ingress's link decision, from
+       ``u_link.head_cls_q`` to ``u_link.g_room[1].data_left_q``, is 36
+       cells deep and ends in a carry chain of 11 full adders
+       (doc/synthesis.rst, Unit timing). It met the clock in earlier runs,
+       and the later changes to the ingress moved its synthesis.
 
 Registered boundaries
 ---------------------

@@ -143,77 +143,90 @@ it with over 2 ns to spare.
 Unit results
 ------------
 
-Each unit was synthesized by ``make synth-unit`` with the arguments given,
-on the RTL of 21 December 2026 at the commit in the last column. Areas are of
-standard cells alone. Depth counts the cells of the worst path, the launching
-flip-flop excluded.
+Each unit was synthesized by ``make synth-unit`` with the arguments given and
+``SYNTH_THREADS=2``, on the RTL of commit ``b09a8c2`` (the RTL last changed
+in ``169f550``), on a machine shared with other jobs. Areas are of standard
+cells alone. Depth counts the cells of the worst path, the launching
+flip-flop excluded. The time is the wall time of synthesis with its reports
+and the memory its peak resident size, both from the run record
+(``run.json``).
 
-===================  ========================================  ======= =======  =======  =======  ========  =====  =======
-unit                 arguments                                 cells    flops   area     slack    estimate  depth  RTL
-                                                                                (µm²)    (ps)     (ps)
-===================  ========================================  ======= =======  =======  =======  ========  =====  =======
-apb                  ``UNIT=apb``                                  590     195       96    1,389     1,447      3  59b0270
-hp                   ``UNIT=hp``                                 1,516     468      263    1,576     1,518      6  a0f8fbc
-fover                ``UNIT=fover``                             14,604   3,373    2,042      119        26     14  a0f8fbc
-cont                 ``UNIT=cont``                               4,804     728      618       57       204     28  a0f8fbc
-cfg                  ``UNIT=cfg``                               15,632   3,663    2,412      730       627     10  a0f8fbc
-err                  ``UNIT=err``                               18,933   5,576    3,347      462       486     42  a0f8fbc
-credit               ``UNIT=credit``                            39,221   6,111    5,802      179        25     23  fc6e61d
-xbar                 ``UNIT=xbar``                              26,417     253    3,293       19        10     26  a0f8fbc
-dll                  ``UNIT=dll``                               66,557   8,281    9,589      125        88     34  800ff61
-egr                  ``UNIT=egr``                               64,592  14,363    9,258       52        46     31  59b0270
-egr, upstream        ``UNIT=egr SYNTH_PARAMS=PORT=0``          107,769  22,418   15,342       53        10     30  a0f8fbc
-ing                  ``UNIT=ing``                               48,007  10,638    7,195       97        14     30  800ff61
-sbuf                 ``UNIT=sbuf``                             382,761  13,113   50,725       26        74     23  e8fdd4f
-voq                  ``UNIT=voq``                              346,698  22,346   46,375        6         7     18  4c1e9ee
-ort                  ``UNIT=ort``                              846,537 111,795  114,201      109        50     39  a0f8fbc
-cs_secded64_enc      ``UNIT=common UNIT_TOP=cs_secded64_enc``       92       0       17      719       499      6  e8fdd4f
-cs_secded64_dec      ``UNIT=common UNIT_TOP=cs_secded64_dec``      277       0       38      434       241     11  e8fdd4f
-===================  ========================================  ======= =======  =======  =======  ========  =====  =======
+===================  ========================================  ======= =======  =======  =======  ========  =====  =====  ======
+unit                 arguments                                 cells    flops   area     slack    estimate  depth  time   memory
+                                                                                (µm²)    (ps)     (ps)             (s)    (MB)
+===================  ========================================  ======= =======  =======  =======  ========  =====  =====  ======
+apb                  ``UNIT=apb``                                  590     195       96    1,389     1,447      3    0.4      69
+hp                   ``UNIT=hp``                                 4,021     897      616    1,200     1,225     17    0.8      77
+fover                ``UNIT=fover``                             14,804   3,428    2,074      208        10     11    3.1     131
+cont                 ``UNIT=cont``                               4,845     738      625       22       176     29    1.9     100
+cfg                  ``UNIT=cfg``                               15,452   3,792    2,442      735       807     10    3.5     134
+err                  ``UNIT=err``                               19,027   5,584    3,356      454       520     41    3.5     155
+credit               ``UNIT=credit``                            39,221   6,111    5,802      179        25     23    8.5     227
+xbar                 ``UNIT=xbar``                              45,602     275    6,150       16         1     26    9.6     314
+dll                  ``UNIT=dll``                               67,365   8,295    9,687       70        36     24   23.1     318
+egr                  ``UNIT=egr``                               64,592  14,363    9,258       52        46     31   12.7     398
+egr, upstream        ``UNIT=egr SYNTH_PARAMS=PORT=0``          107,006  22,418   15,296      109        37     28   23.5     405
+ing                  ``UNIT=ing``                               48,151  10,638    7,203      -59        14     36   12.7     313
+sbuf                 ``UNIT=sbuf``                             382,761  13,113   50,725       26        74     23   99.0   1,509
+voq                  ``UNIT=voq``                              349,555  23,319   46,946        2        13     28  141.5   1,791
+ort                  ``UNIT=ort``                              846,537 111,795  114,201      109        50     39  304.6   2,192
+cs_secded64_enc      ``UNIT=common UNIT_TOP=cs_secded64_enc``       92       0       17      719       499      6    0.3      62
+cs_secded64_dec      ``UNIT=common UNIT_TOP=cs_secded64_dec``      277       0       38      434       241     11    0.4      65
+===================  ========================================  ======= =======  =======  =======  ========  =====  =====  ======
 
 The slack is that of the path report and the estimate that of the layout
 estimate. The egress runs as the slot egress (``PORT`` 2) by default and as
-the upstream egress with ``SYNTH_PARAMS=PORT=0``. The runs at ``a0f8fbc`` of
-units whose RTL had not changed gave the same figures as their earlier runs.
-The shared buffer, the ordering queues, the slot egress and the SECDED modules
-were not rerun, and their RTL is unchanged since the commit given. The shared
-buffer holds 32 RAM instances, the tracker 10, the VOQ unit 2 and the data
-link layer 21, none of them in the area.
+the upstream egress with ``SYNTH_PARAMS=PORT=0``. The shared buffer holds 32
+RAM instances, the tracker 10, the VOQ unit 2 and the data link layer 21,
+none of them in the area. ``switch`` in ``rtl/units.txt`` is the top level,
+which ``make synth`` builds with every unit (see below), and it has no unit
+run of its own.
 
 Unit timing
 -----------
 
-Every unit meets 2.5 ns at the slow corner in its own run. The worst path of
-each large unit, from the runs above:
+Every unit but the ingress meets 2,500 ps at the slow corner in its own run.
+The ingress misses it by 59 ps in the path report, at two endpoints (total
+negative slack -100 ps), and meets it by 14 ps in the layout estimate. Both
+endpoints are bits of the data credit count of the room check in the link
+decision (``u_link.g_room[1].data_left_q[11]`` at -59 ps and ``[10]`` at
+-42 ps), from the head TLP's class register (``u_link.head_cls_q[0]``). The
+path leaves the class register with a fan-out of 27, passes 21 cells of
+selection and compare logic, two of them with fan-outs of 23 and 24, and
+ends in a carry chain of 11 full adders. The ingress met the clock in the
+earlier runs recorded here (97 ps at ``800ff61``, 48 ps after the change of
+its tracker close), so later changes to the unit have moved its synthesis
+again. The RTL was not changed for this run, and the miss is listed in
+doc/known_issues.rst.
+
+The worst path of each large unit, from the runs above:
 
 =========  ================================================================  ======  =====
 unit       worst path                                                        slack   depth
                                                                              (ps)
 =========  ================================================================  ======  =====
+ing        ``u_link.head_cls_q`` to ``u_link.g_room[1].data_left_q``            -59     36
+voq        ``xb_voq_req_tgt`` to ``voq_xb_cand_dcred``                            2     28
+xbar       ``egr_xb_req_src`` to ``xb_voq_req_cls``                              16     26
+cont       ``dll_cont_active`` to ``g_slot[0].u_synth.synth_inj_hdr``            22     29
 sbuf       ``u_alloc.home_q`` to ``u_alloc.free_map_q``                          26     23
-voq        ``ing_voq_link_desc`` to ``voq_xb_cand_dcred``                         6     18
-credit     ``dll_cred_dl_active`` to ``u_link.data_avail_q``                    179     23
 egr        ``ort_egr_rsv_avail`` to ``u_arb.pend_again_q``                       52     31
-egr (up)   ``xb_egr_cand`` to ``u_arb.data_room_chg_q``                          53     30
-ing        ``u_link.head_cls_q`` to ``u_link.g_room[0].data_left_q``             97     30
+dll        ``ing_dll_ready`` to ``u_rxbuf.rxb_win_q``                            70     24
+egr (up)   ``xb_egr_cand`` to ``u_arb.data_room_chg_q``                         109     28
 ort        ``sh_key_p1`` to ``g_pend[9].key_q``                                 109     39
-dll        ``u_rply.rs_rot_q`` to ``u_rply.pfq_poison_q``                       125     34
-xbar       ``egr_xb_req_cls`` to ``xb_voq_req_cls``                              19     26
+credit     ``dll_cred_dl_active`` to ``g_port[3].u_link.data_avail_q``          179     23
 =========  ================================================================  ======  =====
 
 The ingress keeps the class, credits and injection flag of its head TLP in
 registers loaded one cycle ahead, so the room check of the link decision
 starts from a register. The egress's cell reader forms its room check for
 both outcomes of the pop and lets the pop choose, and the data link layer's
-replay prefetch does the same for its loads. These three units had missed
-2.5 ns by 88 to 132 ps before those changes, after other changes to the
-units moved their synthesis. The ordering queues stop their intake before a
-posted entry is lapped by the stamp counter (doc/units/voq.rst), from
-registered compares that are off the candidate path. The tracker checks its
-rows with SECDED in a stage after the walk FIFO. The credit manager now
-registers its offers to the egress, so its worst path ends at those
-registers, and the ingress's slack moved from 195 to 48 ps with the one-line
-change of its tracker close, which draws its cells anew.
+replay prefetch does the same for its loads. The ordering queues stop their
+intake before a posted entry is lapped by the stamp counter
+(doc/units/voq.rst), from registered compares that are off the candidate
+path. The tracker checks its rows with SECDED in a stage after the walk
+FIFO. The credit manager registers its offers to the egress, so its worst
+path ends at those registers.
 
 Full switch
 -----------
