@@ -46,6 +46,21 @@ for module in cs_ram_sp cs_ram_1r1w; do
   esac
 done
 
+# gate-level runs build the RAM wrappers with their macros and read the
+# macros' views of the layout
+macro_libs=
+if [ "${SYNTH_MACROS:-0}" = 1 ]; then
+  python3 layout/macro_views.py "$platform" build/macros >/dev/null ||
+    fail "cannot write the RAM macro views"
+  macro_libs=$(ls build/macros/lib/*.lib 2>/dev/null | tr '\n' ' ')
+  [ -n "$macro_libs" ] || fail "no macro Liberty files in build/macros/lib"
+  files=$(for file in $files $(python3 scripts/lint.py files rtl/common/macro.f); do echo "$file"; done |
+    awk '!seen[$0]++' | tr '\n' ' ')
+  ram_modules=
+  export SYNTH_DEFINES=CS_RAM_MACRO
+  export SYNTH_MACRO_LIBS=$macro_libs
+fi
+
 out=build/synth/${SYNTH_RUN:-$top}
 rm -rf "$out"
 mkdir -p "$out"

@@ -27,9 +27,12 @@ pnr:
 	@bash tools/pnr.sh $(PNR_RUNS)
 
 # gate-level runs of the release: the routed netlists from unknown state
-# and one unit test on a synthesized netlist (GATE_RUNS names runs of
-# layout/units.txt and leaves the unit test out)
+# and the unit tests on synthesized netlists (GATE_RUNS names runs of
+# layout/units.txt and leaves the unit tests out, GATE_UNITS names runs of
+# dv/gate/units.txt and dv/gate/benches.txt and leaves the routed netlists
+# out, and GATE_TOP names top-level tests to run alone on the four-slot
+# netlist, such as top_tests.main_path)
 gate:
-	@bash tools/gate.sh $(GATE_RUNS)
+	@GATE_UNITS="$(GATE_UNITS)" GATE_TOP="$(GATE_TOP)" GATE_KEEP="$(SYNTH_UNITS)" bash tools/gate.sh $(GATE_RUNS)
 
 include tools/formal.mk
