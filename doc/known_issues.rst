@@ -46,6 +46,20 @@ Features not built or not shown
        and the crossbar's unit tests passed on its synthesized netlist, in the
        runs of 00:56 to 03:20 UTC, and were not repeated. No top-level test runs on a
        netlist.
+   * - unit tests on synthesized netlists
+     - ``make gate GATE_UNITS=...`` runs them, and no test failed on
+       ``b09a8c2``. The runs of the slot egress, the ordering queues, both
+       data link layers, the upstream ingress port, the configuration space
+       and the error unit were stopped before their last test, and the
+       tracker's was not started, on a machine shared by far more jobs than
+       cores. The upstream egress and the shared buffer have no run, because
+       every one of their tests reads internal registers. The figures are in
+       doc/verification.rst (Unit tests on netlists).
+   * - top-level tests on the four-slot netlist
+     - ``main_path`` and ``failover_acceptance_seed1`` did not run. The
+       synthesis of the four-slot build with the RAM macros was stopped
+       after 76 minutes on one thread (2.2 GB), and the simulator is expected
+       to need far more than 8 GB for that netlist.
    * - layout of the four-slot build as a whole
      - Not attempted. The top with the units' layouts as blocks (the stock
        flow's hierarchical block support) needs an abstract of every unit

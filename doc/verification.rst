@@ -1814,6 +1814,149 @@ instantiates), ``quiesce_busy_after_hold`` kills row 48,
 ``stale_part_of_live_key`` drives the case of row 45. The rows shown as not
 run were not reached by the session's deadline.
 
+Unit tests on netlists
+----------------------
+
+``make gate GATE_UNITS="<runs>"`` runs unit tests on synthesized netlists in
+the team simulator, with the PDK's cell models and the RAM macro models of
+``dv/macros`` (tools/README.rst describes the run). Every netlist is
+synthesized with the parameters of its test, and its RAM wrappers are built
+with the macros. A test runs on a netlist when it drives and reads only the
+ports of its unit, or of the testbench wrapper around its units (the
+periphery wrapper of ``dv/unit/cfg`` and the three-port wrapper of
+``dv/unit/ing``). ``dv/gate/units.txt`` and ``dv/gate/benches.txt`` list the
+runs, their parameters and the tests left out. Where the unit's pytest file
+starts a simulator for every test, the netlist run does the same.
+
+The netlists start from a random two-state value, as the tests do in
+Verilator. Several testbenches read data outputs that have no reset as
+integers while their valid is low (``cont_ing_inj_hdr`` of the containment
+engine, for example), which stops the test at an unknown value when the
+netlist starts from X. Leaving reset with known control outputs from X is
+checked by the reset runs of the routed netlists.
+
+Results
+~~~~~~~
+
+The runs below were made on the RTL of commit ``b09a8c2`` by ``make gate
+GATE_UNITS=<run>``. Each run was limited to 1,800 s (``GATE_LIMIT=1800``),
+except ``egr_s4_p6``, ``fover``, ``ing_ds`` and ``cfg``, which had the
+default limit of 7,200 s. The machine was shared with far more
+jobs than it has cores, and each simulator got about a fifth of a core, so
+the times are long and several runs were stopped before their last test.
+The time is the wall time of the simulator, elaboration included, summed
+over the tests where each test has its own simulator. No test failed on a
+netlist.
+
+=============  ==================================  =====  ======  ======  =======  ======  ==========================================
+run            netlist parameters                  tests  passed  failed  left     time    result
+                                                                          out      (s)
+=============  ==================================  =====  ======  ======  =======  ======  ==========================================
+xbar           defaults                                5       5       0        0     533  pass
+secded         ``cs_secded64_dec``                     1       1       0        0      16  pass
+ram_sp         ``cs_ram_sp`` 512 x 576                 1       1       0        1      20  pass
+ram_sp_shape   ``cs_ram_sp`` 32 x 576                  1       1       0        1      15  pass
+ram_1r1w       ``cs_ram_1r1w`` 256 x 200               1       1       0        0      16  pass
+ram_1r1w_sh    ``cs_ram_1r1w`` 256 x 360               1       1       0        0      15  pass
+cont           defaults                               16      16       0        0     303  pass
+cont_periph    periphery with ``cs_cont``              3       3       0        0     184  pass
+credit         ``NUM_SLOTS=2``                         3       3       0        4     630  pass
+fover          defaults                               33      33       0        0   4,709  pass
+egr_s4_p6      ``NUM_SLOTS=4``, ``PORT=6``            30      30       0        1     115  pass
+egr_s8_p2      ``NUM_SLOTS=8``, ``PORT=2``            30       3       0        1   1,800  stopped in the 4th test
+                                                                                           (``test_cut_through_underrun``)
+voq            ``NUM_SLOTS=8``, ``ENTRIES=32``,       17       3       0        3   1,800  stopped in the 4th test (``rollback``)
+               ``NUM_FREE=2``
+dll_x8         ``W=16``, ``IS_UP=0``                  30       2       0       10     566  stopped by hand in the 3rd test
+                                                                                           (``mac_throttled_random``)
+dll_x16        ``W=32``, ``IS_UP=1``                  34       1       0        6   1,801  stopped in the 2nd test
+                                                                                           (``ingress_backpressure``)
+ort            defaults                               18       0       0        4          not run (time)
+ing_ds         three ports, ``PORT=2`` driven         18      18       0        0   1,745  pass
+ing_up         three ports, ``PORT=0`` driven         18      17       0        0   1,801  stopped in the 18th test
+                                                                                           (``test_pause_every_beat``)
+ing_mgmt       three ports, ``PORT=10`` driven        18      18       0        0     841  pass
+cfg            periphery, 8 slots                      7       2       0        0   5,498  stopped by hand in the 3rd test
+                                                                                           (``hot_reset_from_host``)
+apb            periphery, 8 slots                      3       3       0        4   1,068  pass
+err            periphery, 8 slots                      7       5       0        0   1,800  stopped in the 6th test
+                                                                                           (``buffer_totals_wrap``)
+hp             periphery, 8 slots                      5       5       0        0     540  pass
+=============  ==================================  =====  ======  ======  =======  ======  ==========================================
+
+Tests counts the tests of the run's table entry, and passed those that
+finished before the run ended. The upstream egress (``PORT=0``) and the
+shared buffer have no run, because every one of their tests reads internal
+registers (below). The tracker's run was not started: its netlist (846,646
+cells with the macros) took 610 s to synthesize, and the other runs used the
+time. The result of ``ing_ds`` was read from its ``results.xml``, because
+its run of the script was stopped after the simulator had started. The
+periphery netlists are those of ``cs_apb``, ``cs_cfg``, ``cs_err`` and
+``cs_hp`` at the wrapper's parameters (``CMD_CYCLES=16`` and
+``PERST_CYCLES=32`` for ``cs_hp``).
+
+Top-level tests on the four-slot netlist
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make gate GATE_TOP="top_tests.main_path top_failover.failover_acceptance_seed1"
+SYNTH_THREADS=1`` synthesizes the four-slot build (``rtl/cs_switch_slots4.f``)
+with the RAM macros, each unit built once as in ``make synth``, and then runs
+the two tests on its netlist. The synthesis was stopped by hand after 76
+minutes of wall time in its ``synthesize`` step, with 13.5 minutes of CPU
+time and a peak of 2.2 GB, so neither test ran. The full eight-slot
+synthesis takes 1,421 s of CPU time and 5.9 GB (doc/synthesis.rst). The
+largest netlist that ran here (the three ingress ports, 137,052 cells)
+took 1.4 GB in the simulator, so the four-slot netlist is expected to
+need far more than the 8 GB that this session could use.
+
+Tests left out
+~~~~~~~~~~~~~~
+
+==========  ================================================  ==================================================
+unit        tests                                             reason
+==========  ================================================  ==================================================
+credit      ``test_pool_handover``,                           read the loan flag of a port
+            ``test_loan_returned_with_cells``,                (``g_port[*].u_local.local_lent_q``, and
+            ``test_loan_kept_for_late_receive``,              ``credit_lent_total_q``)
+            ``test_loan_ends_under_injected_completions``
+egr         ``test_link_down_commit``                         reads ``u_ord.head_sent`` and ``u_ord.trig_link``
+egr (up)    every test                                        the scoreboard reads ``fo_mode_q`` in every cycle
+                                                              of an upstream port, so the ``PORT=0`` variant
+                                                              has no run
+voq         ``secded_injection``                              injects through ``sim_inj_*`` of the behavioral
+                                                              RAM, which the macro models lack
+voq         ``broadcast_burst``,                              read ``fresh_q`` and ``flist_cnt_q``
+            ``broadcast_burst_eight``
+dll         ``replay_ram_single_error``,                      inject through ``sim_inj_*`` of the behavioral
+            ``replay_ram_double_error``,                      RAMs (the header case also reads pointers of
+            ``replay_ram_header_double_error``,               ``u_rply``)
+            ``replay_table_single_error``,
+            ``replay_table_double_error``,
+            ``failover_read_table_double_error``
+dll, x8     ``failover_read_back``,                           upstream tests, which the pytest file runs on the
+            ``failover_resume_keeps_held``,                   x16 build only
+            ``nak_during_held_read``,
+            ``failover_split_held``
+ort         ``random_seed_1``, ``random_seed_2``              read ``u_up.g_quar.u_quar.quar_q`` for their
+                                                              closing line
+ort         ``row_check_slot_walk``,                          inject through ``sim_inj_*`` of the behavioral
+            ``row_check_failover_walk``                       RAMs
+sbuf        every test                                        the checker samples the allocator's home banks
+                                                              (``u_alloc.home_q``) in every cycle, and
+                                                              ``secded_injection`` injects through ``sim_inj_*``
+apb         ``vsec_access``,                                  read registers of ``u_cfg`` and ``u_apb``
+            ``config_and_apb_same_register``,
+            ``one_bit_outputs_after_reset``,
+            ``short_presetn_during_access``
+common      ``ram_write_read_inject``                         injects through ``sim_inj_*``
+common      ``test_clk_gate``                                 no unit instantiates the clock gate wrapper, and
+                                                              no netlist of it was made
+cfg         ``test_cfg_slots4``                               the four-slot variant of the long regression
+==========  ================================================  ==================================================
+
+The ingress testbench reads internal pointers of the unit only to report
+traffic that did not drain, after a test has failed, so its tests run.
+
 Design review coverage
 ----------------------
 
