@@ -30,9 +30,13 @@ lint-slang:
 lint-regs:
 	@$(PYTHON) scripts/gen_regs.py --check
 
-# unit and top-level tests; the two switch simulators are built once, first,
-# beside the unit tests, and the switch tests run last (see dv/conftest.py)
+# unit and top-level tests; the switch tests run last (see dv/conftest.py)
 PYTEST_DIST := -n $(TEST_JOBS) --dist loadgroup --no-loadscope-reorder
+
+# the switch-level testbenches of dv/top run in the team simulator, which
+# measures no line coverage, and the unit tests on Verilator;
+# TOP_SIM=verilator runs the switch on Verilator too
+TOP_SIM ?= team
 
 # the slowest cases of every run are listed at its end, to show what CI
 # spends its time on
@@ -44,21 +48,22 @@ COVERAGE ?= 1
 
 test:
 	rm -rf $(BUILD)/coverage
-	CS_COVERAGE=$(COVERAGE) $(PYTHON) -m pytest dv -q -p no:cacheprovider $(PYTEST_DIST) $(PYTEST_SLOWEST)
+	CS_TOP_SIM=$(TOP_SIM) CS_COVERAGE=$(COVERAGE) $(PYTHON) -m pytest dv -q -p no:cacheprovider $(PYTEST_DIST) $(PYTEST_SLOWEST)
 
 # the same with the long regression: more seeds, the full build, and the
 # tests that CI leaves out (the LONG_ONLY sets in dv/top/test_top.py)
 test-long:
 	rm -rf $(BUILD)/coverage
-	CS_LONG=1 CS_COVERAGE=$(COVERAGE) $(PYTHON) -m pytest dv -q -p no:cacheprovider $(PYTEST_DIST) $(PYTEST_SLOWEST)
+	CS_LONG=1 CS_TOP_SIM=$(TOP_SIM) CS_COVERAGE=$(COVERAGE) $(PYTHON) -m pytest dv -q -p no:cacheprovider $(PYTEST_DIST) $(PYTEST_SLOWEST)
 
 test-top:
-	CS_COVERAGE=$(COVERAGE) $(PYTHON) -m pytest dv/top/test_top.py -q -p no:cacheprovider $(PYTEST_DIST)
+	CS_TOP_SIM=$(TOP_SIM) CS_COVERAGE=$(COVERAGE) $(PYTHON) -m pytest dv/top/test_top.py -q -p no:cacheprovider \
+		$(PYTEST_DIST)
 
-# the two switch simulators alone, with their build times; CS_LONG=1 because
-# CI builds the full switch only in the long regression
+# the two switch builds alone, with their times (Verilator builds, or the
+# team simulator elaborates); CS_LONG=1 so that the full switch is built
 sim-top:
-	CS_LONG=1 CS_COVERAGE=$(COVERAGE) $(PYTHON) -m pytest dv/top/test_top.py -q -p no:cacheprovider -k test_build \
+	CS_LONG=1 CS_TOP_SIM=$(TOP_SIM) CS_COVERAGE=$(COVERAGE) $(PYTHON) -m pytest dv/top/test_top.py -q -p no:cacheprovider -k test_build \
 		--durations=0 -s
 
 # line and branch figures of the last make test, and its cover points

@@ -50,6 +50,12 @@ def simulator_choice(simulator=None):
     return choice
 
 
+def top_simulator():
+    """Simulator of the switch-level testbenches: the team simulator, or the
+    one that CS_TOP_SIM names."""
+    return simulator_choice(os.environ.get("CS_TOP_SIM", "").strip() or "team")
+
+
 def team_simulator():
     """The hook that holds the team simulator's commands."""
     spec = importlib.util.spec_from_file_location("team_sim", REPO / "tools" / "team_sim.py")

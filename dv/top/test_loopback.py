@@ -2,7 +2,7 @@ from pathlib import Path
 
 import pytest
 
-from common.runner import REPO, run_cocotb
+from common.runner import REPO, run_cocotb, top_simulator
 from top.cover_merge import merge, summary
 
 HERE = Path(__file__).resolve().parent
@@ -10,12 +10,13 @@ TOP_MODULES = ["top_tests", "top_main", "top_routing", "top_flow", "top_switchin
 
 
 def test_loopback():
-    run_cocotb("top_loopback", "tb_loopback", [HERE / "tb_loopback.v"], "top.loopback_tests", test_dir=HERE)
+    run_cocotb("top_loopback", "tb_loopback", [HERE / "tb_loopback.v"], "top.loopback_tests", test_dir=HERE,
+               simulator=top_simulator())
 
 
 def test_harness_against_reference_switch():
     run_cocotb("top_port_loop", "tb_port_loop", [HERE / "tb_port_loop.v"], "top.port_loop_tests", test_dir=HERE,
-               parameters={"NUM_SLOTS": 3}, extra_env={"CS_NUM_SLOTS": "3"})
+               parameters={"NUM_SLOTS": 3}, extra_env={"CS_NUM_SLOTS": "3"}, simulator=top_simulator())
 
 
 @pytest.mark.parametrize("module", TOP_MODULES)
@@ -23,7 +24,8 @@ def test_top_tests_against_reference_switch(module):
     name = f"top_reference_{module}"
     run_cocotb(name, "tb_port_loop", [HERE / "tb_port_loop.v"], f"top.{module}", test_dir=HERE,
                parameters={"NUM_SLOTS": 4},
-               extra_env={"CS_NUM_SLOTS": "4", "CS_REFERENCE": "1", "CS_TRACE_DIR": str(REPO / "build" / name)})
+               extra_env={"CS_NUM_SLOTS": "4", "CS_REFERENCE": "1", "CS_TRACE_DIR": str(REPO / "build" / name)},
+               simulator=top_simulator())
 
 
 def test_reference_coverage_merges():

@@ -4,7 +4,7 @@ from pathlib import Path
 
 import pytest
 
-from common.runner import REPO, build_cocotb, run_cocotb
+from common.runner import REPO, build_cocotb, run_cocotb, top_simulator
 
 HERE = Path(__file__).resolve().parent
 
@@ -167,7 +167,7 @@ MAKE_VARS = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
 
 def build(config):
     return build_cocotb(f"top_{config}", "cs_switch", sources(config), parameters=parameters(config),
-                        extra_args=SPLIT_ARGS, public_all=False, make_vars=MAKE_VARS)
+                        extra_args=SPLIT_ARGS, public_all=False, make_vars=MAKE_VARS, simulator=top_simulator())
 
 
 def run(config, module, testcase, seed=1, long=False, case=None):
@@ -189,7 +189,8 @@ def run(config, module, testcase, seed=1, long=False, case=None):
     os.environ.update(extra_env)
     run_cocotb(name, "cs_switch", sources(config), f"top.{module}", parameters=settings,
                testcase=f"{module}.{testcase}", seed=seed, test_dir=HERE, public_all=False,
-               extra_args=SPLIT_ARGS, make_vars=MAKE_VARS, run_dir=run_dir, extra_env=extra_env)
+               extra_args=SPLIT_ARGS, make_vars=MAKE_VARS, run_dir=run_dir, extra_env=extra_env,
+               simulator=top_simulator())
 
 
 def cases(config, names=None):
