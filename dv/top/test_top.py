@@ -77,10 +77,15 @@ LONG_ONLY_FURTHER = {
     "broadcast_under_posted", "cut_through_errors", "failover_survivor_without_credits", "slot_reinsert",
     "redirected_peer_reads",
 }
-# the full build's simulator takes about 26 minutes of one core to build, more
-# than CI can spend on two cores, so it is built and tested only in the long
-# regression; make lint still checks both builds
-LONG_ONLY_FULL = set(FULL_TESTS)
+# on Verilator the full build's simulator takes about 26 minutes of one core
+# to build, more than CI can spend on two cores, so there it is built and
+# tested only in the long regression; the team simulator compiles it in
+# seconds, so CI runs two of its tests there
+FULL_IN_CI = {"main_path", "failover_acceptance_seed1"}
+if top_simulator() == "team":
+    LONG_ONLY_FULL = set(FULL_TESTS) - FULL_IN_CI
+else:
+    LONG_ONLY_FULL = set(FULL_TESTS)
 
 
 def acceptance_seeds():
