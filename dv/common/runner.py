@@ -21,6 +21,7 @@ import hashlib
 import importlib.util
 import os
 import re
+import resource
 import shutil
 import subprocess
 import sys
@@ -338,9 +339,14 @@ def _run_team(name, toplevel, sources, test_module, parameters, defines, testcas
     command = hook.run_command(toplevel, [str(s) for s in sources], rand_seed, includes=[RTL_INCLUDE],
                                defines=defines or {}, parameters=parameters or {},
                                waves_file=work / "dump.vcd" if waves else None)
+    # the processor time of the run is logged, because the wall time of a
+    # run on a shared machine says little about what it costs
+    before = resource.getrusage(resource.RUSAGE_CHILDREN)
     completed = subprocess.run(command, cwd=work, env=env, stdout=subprocess.PIPE,
                                stderr=subprocess.STDOUT, text=True, errors="replace")
-    log.write_text(completed.stdout)
+    after = resource.getrusage(resource.RUSAGE_CHILDREN)
+    used = after.ru_utime + after.ru_stime - before.ru_utime - before.ru_stime
+    log.write_text(completed.stdout + f"runner: {used:.1f} s of processor time\n")
     sys.stdout.write(completed.stdout)
 
     where = f"(CS_RAND_SEED={rand_seed}, see {log})"
