@@ -8,7 +8,10 @@ into merged.dat, with an annotated copy of the sources beside it. Line and
 branch figures are taken over the RTL after the exclusions of
 exclusions.txt. A line counts as hit when the innermost block or branch arm
 that holds it ran in any instance, and a branch arm counts as hit when it
-ran. The cover bins of the top-level tests are merged by
+ran. Only runs on Verilator leave line and branch counts, so with the
+switch-level testbenches in the team simulator (make test's default) the
+figures count the unit tests alone; the report says how many runs of each
+kind it counts. The cover bins of the top-level tests are merged by
 dv/top/cover_merge.py, and every unhit bin must be listed in the
 exclusions. The check fails below either figure, on an unlisted bin, or
 when there is no data to check.
@@ -17,7 +20,7 @@ import argparse
 import fnmatch
 import subprocess
 import sys
-from collections import defaultdict
+from collections import Counter, defaultdict
 from pathlib import Path
 
 import yaml
@@ -160,7 +163,13 @@ def main():
     line_pct = percent(lines_hit, lines_found)
     branch_pct = percent(branches_hit, branches_found)
 
-    print(f"coverage of {len(runs)} runs over {len(counted)} RTL files")
+    # a run's file name starts with its build's name, and the builds of
+    # dv/top are named top_*
+    builds = Counter(path.name.split("-", 1)[0] for path in runs)
+    switch_runs = sum(count for name, count in builds.items() if name.startswith("top_"))
+    unit_runs = len(runs) - switch_runs
+    print(f"coverage of {len(runs)} Verilator runs over {len(counted)} RTL files: "
+          f"{unit_runs} of unit testbenches, {switch_runs} of the switch-level testbenches")
     print(f"lines     {lines_hit:6d} / {lines_found:6d}  {line_pct:5.1f}%  (target {arguments.lines:.0f}%)")
     print(f"branches  {branches_hit:6d} / {branches_found:6d}  {branch_pct:5.1f}%  (target {arguments.branches:.0f}%)")
     print()
@@ -177,7 +186,8 @@ def main():
 
     (folder / "summary.txt").write_text(
         f"lines {lines_hit} {lines_found} {line_pct:.2f}\n"
-        f"branches {branches_hit} {branches_found} {branch_pct:.2f}\n")
+        f"branches {branches_hit} {branches_found} {branch_pct:.2f}\n"
+        f"runs {unit_runs} unit {switch_runs} switch\n")
 
     failed = False
     if line_pct < arguments.lines or branch_pct < arguments.branches:
