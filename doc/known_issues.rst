@@ -445,14 +445,17 @@ a top-level test of every design review row that names one
 four-slot build now run only in ``make test-long``. The cut has not been
 measured on two cores, so whether CI now fits its time there is not known.
 
-CI runs no test on the eight-slot build. Its simulator takes about 26
-minutes of one core to build on two cores, for two tests (``main_path`` and
-``failover_acceptance_seed1``, which CI also runs on the four-slot build), so
-the full build is built and tested only in
-``make test-long``, and CI checks it with ``make lint`` alone. A fault that
-shows only with eight slots or the full shared buffer is not found by CI.
-The reference switch runs of the harness (10 minutes of one core) are the
-next candidate if CI is still too slow.
+The testbenches of ``dv/top`` now run in the team simulator, which compiles
+the switch with every run in seconds, so CI no longer spends 16 and 26
+minutes on the Verilator builds of the switch, and it runs ``main_path`` and
+``failover_acceptance_seed1`` on the eight-slot build again. Line and branch
+coverage comes from the unit tests on Verilator alone.
+Whether CI now fits 80 minutes on two cores is not measured. From the
+processor times of the runs, its test stage is estimated at about 69 minutes
+there (doc/verification.rst, Builds and run time), so with lint, elab,
+coverage, formal and mutants it may still exceed 80. The line and branch
+figures of the unit tests alone are not yet measured, and ``cs_switch.v``
+drops out of them because no unit testbench instantiates it.
 
 Accepted
 --------

@@ -950,18 +950,25 @@ Builds and run time
 ``make test`` runs the unit tests and the top-level tests together, spread
 over every core by pytest-xdist (``--dist loadgroup``). The cases of one unit
 test file stay on one worker, and every top-level test is a pytest case of
-its own. The top-level tests run on two simulators of ``cs_switch``, each
-built once per run:
+its own. The unit tests run on Verilator, which measures line and branch
+coverage. The testbenches of ``dv/top`` (the switch, the harness loopback and
+the reference switch) run in the team simulator, which compiles the switch
+anew for every run in a few seconds. ``TOP_SIM=verilator`` of ``make test``,
+``make test-long`` and ``make test-top`` (``CS_TOP_SIM`` in the environment)
+runs them on Verilator, which builds each switch simulator once per run. The
+top-level tests use two builds of ``cs_switch``:
 
 ======  =========================  =========================================
 build   parameters                 tests
 ======  =========================  =========================================
 slots4  ``NUM_SLOTS=4``,           every test of the ``dv/top/top_*.py``
         ``SB_CELLS_PER_BANK=32``   modules, 64 of them in CI
-full    ``NUM_SLOTS=8``,           ``main_path``, ``idle_latency``,
-        ``SB_CELLS_PER_BANK=128``  ``mixed_dma``, ``upstream_busy_mix``,
-                                   ``failover_acceptance_seed1``, in the
-                                   long regression only
+full    ``NUM_SLOTS=8``,           ``main_path`` and
+        ``SB_CELLS_PER_BANK=128``  ``failover_acceptance_seed1`` in CI,
+                                   ``idle_latency``, ``mixed_dma`` and
+                                   ``upstream_busy_mix`` in the long
+                                   regression; all five in the long
+                                   regression only on Verilator
 ======  =========================  =========================================
 
 The four-slot build is the layout build. It uses the same sources and
@@ -971,18 +978,26 @@ buffer (1,024 cells). Its parameters are given once, as ``-G`` lines in
 tables keep their full sizes, because they are sized per port rather than by
 the slot count.
 
-The runner (``dv/common/runner.py``) builds a simulator under a file lock and
-writes a stamp of its sources, include files and options when the build
-succeeds. A case that finds a matching stamp runs the existing simulator, so
-the cases of one build wait for one build and then run side by side. The two
-switch builds are scheduled first and run beside the unit tests, and the
-switch tests are scheduled last (``dv/conftest.py``). CI builds the four-slot
-simulator only, and ``make test-long`` builds both. ``make sim-top`` builds
-the simulators alone.
+In the team simulator every register and memory below the toplevel starts at
+a random two-state value. Its seed is the one that the runner gives
+Verilator's random reset for the same run (``random_state_seed``), and
+``CS_RAND_SEED`` replays it. The bound checkers of ``dv/checkers`` are
+compiled in, and the first failed assertion ends the run. There ``test_build``
+only elaborates each build, in about two seconds. tools/README.rst gives the
+simulator's options.
 
-Only the ports of ``cs_switch`` are visible to the testbench, and the RAM
-wrappers' error-injection registers and the test probes below are public, so
-Verilator optimizes across the rest of the hierarchy. The generated C++ is
+On Verilator the runner (``dv/common/runner.py``) builds a simulator under a
+file lock and writes a stamp of its sources, include files and options when
+the build succeeds. A case that finds a matching stamp runs the existing
+simulator, so the cases of one build wait for one build and then run side by
+side. The switch builds are scheduled first and run beside the unit tests,
+and the switch tests are scheduled last (``dv/conftest.py``). ``make
+sim-top`` builds the switch simulators alone (``TOP_SIM=verilator``) or
+elaborates them.
+
+On Verilator only the ports of ``cs_switch`` are visible to the testbench,
+and the RAM wrappers' error-injection registers and the test probes below
+are public, so Verilator optimizes across the rest of the hierarchy. The generated C++ is
 split into small functions (``--output-split 5000 --output-split-cfuncs 500``)
 and compiled at ``-O1`` (``OPT_SLOW=-O0``), because at Verilator's default
 settings the compile of the full switch did not finish within an hour. The C++
@@ -1013,8 +1028,8 @@ probe                                    reaches
                                          the egress's cell reader
 =======================================  ====================================
 
-Measured with ``make sim-top`` on eight idle cores, with the compiler cache
-turned off (``CCACHE_DISABLE=1``):
+The Verilator builds, measured with ``make sim-top TOP_SIM=verilator`` on
+eight idle cores, with the compiler cache turned off (``CCACHE_DISABLE=1``):
 
 ======  ============  =========  =========  ============
 build   verilation    C++        C++        whole build
@@ -1028,14 +1043,32 @@ Verilation runs on one thread and the compile on every core. On a machine
 with two cores the compile takes about four times as long, and the two builds
 overlap the unit tests.
 
-On the four-slot build the top-level bench simulates about 370 cycles of
-``clk`` per second of CPU time in ``main_path`` (14,544 cycles in 40 s), and
-about 330 under the full load of ``upstream_busy_512b_writes`` (33,607 cycles
-in 100 s). A top-level test runs for 15,000 to 47,000 cycles, enumeration
-included. With the 116 tests of the four-slot build, the 8 failover case
-files and the 5 tests of the full build, a whole ``make test`` with coverage
-took 1,129 s on eight cores in a clean clone (``.ci/run``), about 80 minutes
-of simulator time in the top-level tests. ``make test-top`` runs only the
+A top-level test runs for 13,000 to 48,000 cycles of ``clk``, of which the
+bring-up and enumeration take about 15,000. In the team simulator the
+four-slot ``main_path`` took 25 s of wall time in all, compile included
+(13,036 cycles), with the machine lightly loaded. The runner writes the
+processor time of every run in the team simulator at the end of its log
+(``build/top_<build>/<run>/<case>.log``). These runs were made with
+``make test``'s pytest command on three workers (``-n 3``, ``nice -n 5``)
+while the eight cores were shared at a load average of 20 to 30, so their
+wall times are four to six times their processor times:
+
+==========================================  ==========  ==========  ===============
+runs                                        cycles      processor   cycles per
+                                                        time        processor second
+==========================================  ==========  ==========  ===============
+42 four-slot tests, mean                    22,823      74 s        309 (270 to 418)
+full build ``main_path``                    19,596      111 s       177
+full build ``failover_acceptance_seed1``    51,672      275 s       188
+9 harness and reference runs, in all                    489 s
+==========================================  ==========  ==========  ===============
+
+On Verilator the four-slot bench simulated about 370 cycles per second of
+CPU time in ``main_path`` (14,544 cycles in 40 s) and about 330 under the
+full load of ``upstream_busy_512b_writes`` (33,607 cycles in 100 s), on a
+less loaded machine and after a build of 16 minutes on two cores. Per cycle
+the two simulators are therefore close on a loaded machine, and the team
+simulator saves mainly the switch builds. ``make test-top`` runs only the
 top-level tests.
 
 CI runs the part of the top-level tests given in Tests in CI below, and
@@ -1043,7 +1076,7 @@ CI runs the part of the top-level tests given in Tests in CI below, and
 three sets of ``dv/top/test_top.py`` and report as skipped in CI:
 ``LONG_ONLY`` (other ports, seeds and sizes of tests that CI runs),
 ``LONG_ONLY_FURTHER`` (the four-slot tests moved out of CI to fit two cores)
-and ``LONG_ONLY_FULL`` (every test of the full build). The unit test
+and ``LONG_ONLY_FULL`` (the tests of the full build that CI leaves out). The unit test
 ``test_cfg_slots4``, which repeats four cases of ``test_cfg`` on a periphery
 of four slots, is also left to the long regression. ``make test-long`` adds
 ``test_long``: the long tests, and ``mixed_dma`` and ``failover_under_dma``
@@ -1068,10 +1101,10 @@ cases, none failed, 33 minutes beside a CI run). The 79 tests of
 ``failover_acceptance_seed1`` left CI after that and have not run in a long
 regression.
 
-``.ci/run`` was run on two cores (bound to cores 0 and 1 of the eight,
-with other work on the other six) in a clean clone of commit 26dcc59 with an
-empty HOME. ``make test`` runs two workers there, and every simulator run
-has a core of its own:
+With the top level on Verilator, ``.ci/run`` was run on two cores (bound to
+cores 0 and 1 of the eight, with other work on the other six) in a clean
+clone of commit 26dcc59 with an empty HOME. ``make test`` runs two workers
+there, and every simulator run has a core of its own:
 
 ==============================  =============  ===============================
 step                            wall time      note
@@ -1090,14 +1123,46 @@ top-level tests                 about 83 min   135 tests, 73 s each on
 ==============================  =============  ===============================
 
 A top-level test ran at 343 cycles of ``clk`` per second on its core, and
-the median test took 72 s for 23,500 cycles, of which the bring-up and
-enumeration take about 15,000. The top-level row is an estimate from the
-first 46 tests. At the end of the session the run was still in the test
-stage, with 72 top-level tests run and none failed, so the coverage, formal
-and mutants stages are not measured. The whole run is
-estimated at about 145 minutes. ``make test`` now lists the 30 slowest cases
-at its end, so a finished run gives the figure of each. About 93 minutes
-into the run, 72 of the 135 top-level tests had finished.
+the median test took 72 s for 23,500 cycles. The top-level row is an
+estimate from the first 46 tests. The run was ended in the test stage after
+about 93 minutes, with 72 top-level tests run and none failed, and the whole
+run was estimated at about 145 minutes. ``make test`` lists the 30 slowest
+cases at its end.
+
+With the top level in the team simulator, ``make test`` builds no switch
+simulator. Its work comes to about 137 worker minutes: 36 for the unit tests
+on Verilator (the figure of the run above), 8 for the harness and reference
+runs, 87 for the 65 four-slot cases of CI (55 tests and 10 case files) and 6
+for the two tests of the full build. The four-slot figure takes the processor
+time of the 42 cases that logged one, and the cycles of the other 23, which
+ran before the runner logged it, at the mean rate of 309 cycles per second.
+On two cores that is about 69 minutes for ``make test``. This is an estimate
+from processor times on a loaded machine, not a run of ``.ci/run`` on two
+cores. ``main_path`` ran at about 520 cycles per second of wall time when the
+machine was lightly loaded, so the top-level part may take about half as long
+there.
+
+A whole ``make test`` on eight cores with three workers (``TEST_JOBS=3``) was
+started, but it was ended in the unit tests after 35 minutes at a load average
+of 25 to 30, so its wall time is not measured. The top-level cases of CI and
+the harness and reference runs were run instead with ``make test``'s pytest
+command on three workers, in two batches, and all passed. The ten slowest by
+wall time, as ``--durations`` lists them:
+
+========================================================  =========  =========
+case (pytest --durations)                                      wall  processor
+========================================================  =========  =========
+``test_full[failover_acceptance_seed1]``                      988 s      275 s
+``test_full[main_path]``                                      395 s      111 s
+``test_slots4[link_errors_acceptance]``                       334 s       95 s
+``test_slots4[link_errors_tlp_flips_exact]``                  322 s       95 s
+``test_slots4[failover_reads_outstanding]``                   318 s       79 s
+``test_slots4[descriptor_double_bit]``                        304 s       90 s
+``test_slots4[upstream_busy_64b_writes]``                     303 s      120 s
+``test_slots4[sram_single_bit]``                              302 s       85 s
+``test_slots4[sram_double_bit]``                              296 s       87 s
+``test_slots4[descriptor_single_bit]``                        283 s       85 s
+========================================================  =========  =========
 
 Tests in CI
 ~~~~~~~~~~~
@@ -1183,16 +1248,16 @@ R-6    ``descriptor_single_bit``, ``descriptor_double_bit``,
 DR-3, DR-10, DR-14, DR-16 and R-3 name unit tests, proofs or synthesis only.
 The other top-level tests that the rows name run in the long regression.
 
-CI runs no test on the eight-slot build. Its simulator alone takes about 26
-minutes of one core on a two-core machine, for two CI tests
-(``main_path`` and ``failover_acceptance_seed1``, which CI also runs on the
-four-slot build), so ``test_build`` skips the full build without
-``CS_LONG=1``. Slots 4 to 7 and the full shared buffer of 4,096 cells are
-then checked in CI only by ``make lint``, which still lints both builds.
+On Verilator the eight-slot build's simulator alone takes about 26 minutes
+of one core on a two-core machine, so with ``TOP_SIM=verilator``
+``test_build`` skips the full build without ``CS_LONG=1`` and CI runs none of
+its tests. The team simulator elaborates the full build in about two seconds,
+so there CI runs ``main_path`` and ``failover_acceptance_seed1`` on it
+(``FULL_IN_CI`` in ``dv/top/test_top.py``), and slots 4 to 7 and the full
+shared buffer of 4,096 cells are tested in CI again.
 
-The cut set has not yet been run on two cores, so its time there is not
-measured. The line and branch figures of ``make coverage`` have not been
-recomputed for it.
+The time of the CI set on two cores is estimated above (Builds and run
+time), not measured.
 
 Top-level tests that fail on the current RTL are marked as expected failures
 in ``dv/top/test_top.py`` (``KNOWN_FAILING``), so that they run in every
@@ -1231,8 +1296,12 @@ cover point                bins
 Line and branch coverage
 ------------------------
 
-``make test`` builds every simulator with Verilator's line coverage
-(``--coverage-line``). Verilator 5.052 counts each block of statements as a
+``make test`` builds every Verilator simulator with line coverage
+(``--coverage-line``). The team simulator measures none, so with the top
+level there (the default of ``make test``) the line and branch figures count
+the unit tests alone. ``make coverage`` prints how many unit and
+switch-level runs its figures count. The cover points come from the
+top-level Python environment and count in either simulator. Verilator 5.052 counts each block of statements as a
 line point and each arm of an ``if``, ``case`` or conditional operator as a
 branch point, and has no separate branch option. Every run writes its counts
 to a file of its own below ``build/coverage/``. ``COVERAGE=0`` builds without
@@ -1278,6 +1347,12 @@ bin ``top.model.event``                 no top-level test yet sees a posted
 ``duplicate_after_failover``            write reach the host twice after a
                                         failover
 ======================================  ======================================
+
+The line and branch figures of the unit tests alone have not been measured,
+because the ``make test`` started for them was ended after 30 of about 100
+unit cases. ``cs_switch.v`` is instantiated by no unit testbench, so with the
+top level in the team simulator it has no coverage points, and ``make
+coverage`` names it in a note instead of counting it.
 
 Every unit test (``pytest dv/unit``, 77 passed and 1 expected failure in 28
 minutes on two workers of the shared machine) and nine top-level tests on the
