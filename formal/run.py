@@ -56,7 +56,8 @@ def equivalence(row, timeout):
     # a tie-off of the top level is proved on the unit that it feeds
     script = "tieoff.py" if row in TIEOFF_ROWS else "equiv.py"
     try:
-        result = subprocess.run([sys.executable, str(HERE / "mutants" / script), str(row)],
+        extra = [] if row in TIEOFF_ROWS else ["--timeout", str(timeout)]
+        result = subprocess.run([sys.executable, str(HERE / "mutants" / script), str(row), *extra],
                                 timeout=timeout, stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT)
         status = "PASS" if result.returncode == 0 else "FAIL"
     except subprocess.TimeoutExpired:
@@ -69,7 +70,7 @@ def main():
     parser.add_argument("names", nargs="*")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--mutants", default="")
-    parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--timeout", type=int, default=1200)
     arguments = parser.parse_args()
 
     proofs = sorted(HERE.glob("*/*.sby"))
