@@ -25,7 +25,9 @@ line that is gone and a row that outlasts --timeout are failures of the run,
 never kills. The rows given with --proved are not run: each counts as proved
 when the last make formal left a passing result for it in
 build/formal/results.txt, newer than the table and the RTL, and fails
-otherwise. A surviving row with a waiver counts as waived. The run prints a
+otherwise. A surviving row with a waiver counts as waived, and so does a
+row whose waiver opens with "Not run in the team simulator:" (NOT_RUN), which
+is not run there because its test never ends. The run prints a
 line per row and then the counts, writes both to build/mutants.txt, and
 fails on any row that is neither killed, proved nor waived, or on more than
 MAX_WAIVED waived rows.
@@ -54,6 +56,9 @@ WORK = REPO / "build" / "mutants"
 RESULTS = REPO / "build" / "mutants.txt"
 FORMAL_RESULTS = REPO / "build" / "formal" / "results.txt"
 STATUSES = ["killed", "proved", "waived", "survived", "unproved", "no build", "no run"]
+
+# the opening of a waiver that keeps a row from running in one simulator
+NOT_RUN = {"team": "Not run in the team simulator:", "verilator": "Not run in Verilator:"}
 MAX_WAIVED = 2
 FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new",
           "test", "waiver", "draw"]
@@ -345,6 +350,11 @@ def run_one(row, simulator, timeout, build_jobs):
     if index >= len(lines) or lines[index].strip() != row["old"]:
         shutil.rmtree(target, ignore_errors=True)
         return "no run", "line gone", time.monotonic() - start
+    # a waived row whose test never ends in this simulator is not run; its
+    # waiver gives the reason, and its line must still be there
+    if row["waiver"].startswith(NOT_RUN[simulator]):
+        shutil.rmtree(target, ignore_errors=True)
+        return "waived", "not run, see its waiver", time.monotonic() - start
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
