@@ -3,8 +3,9 @@
 
 usage: figures.py [BUILD_DIR] [RUN...]
 
-BUILD_DIR is the folder that holds pnr/<run>/ (build by default). A run whose
-reports are missing or do not parse is printed as such, never as a figure.
+BUILD_DIR is the folder that holds pnr/<run>/ and gate/ (build by default). A
+run whose reports are missing or do not parse is printed as such, never as a
+figure. A run without a verdict gives the last step its flow began.
 """
 
 import re
@@ -13,7 +14,8 @@ from pathlib import Path
 
 REPO = Path(__file__).resolve().parent.parent
 COLUMNS = ["run", "RTL", "cells", "macros", "area um2", "util", "setup WC", "hold WC",
-           "setup BC", "hold BC", "router", "equivalence", "min", "peak GB", "result"]
+           "setup BC", "hold BC", "router", "equivalence", "min", "peak GB", "result",
+           "reset from X"]
 
 
 def runs_of_units():
@@ -28,13 +30,29 @@ def read(path):
     return path.read_text() if path.is_file() else None
 
 
+def reset_from_unknown(build, run):
+    results = read(build / "gate" / f"reset_{run}" / "results.xml")
+    if results is None:
+        return "not run"
+    if "<testcase" not in results:
+        return "no result"
+    return "fail" if re.search(r"<failure|<error", results) else "pass"
+
+
+def stage_reached(logs):
+    steps = sorted(path.name.split(".")[0] for path in logs.glob("[0-9]_*.log"))
+    return f"stopped in {steps[-1]}" if steps else "not run"
+
+
 def figures(build, run):
     row = dict.fromkeys(COLUMNS, "-")
     row["run"] = run
     out = build / "pnr" / run
+    logs = out / "flow" / "logs" / "asap7" / run / "base"
+    row["reset from X"] = reset_from_unknown(build, run)
     result = read(out / "result.txt")
     if result is None:
-        row["result"] = "not run"
+        row["result"] = stage_reached(logs)
         return row
     verdict = result.splitlines()[0]
     commit = re.search(r"^commit (\S+)", result, re.M)
@@ -46,7 +64,6 @@ def figures(build, run):
     peaks = [values.get("synthesis_mb"), values.get("equivalence_mb")]
 
     reports = out / "flow" / "reports" / "asap7" / run / "base"
-    logs = out / "flow" / "logs" / "asap7" / run / "base"
     drc = read(reports / "5_route_drc.rpt")
     row["router"] = str(drc.count("violation type")) if drc is not None else (
         "0" if (reports / "5_route_drc.rpt").exists() else "-")
