@@ -490,7 +490,23 @@ run           settings
 ``fover``     pins two tracks apart, because the unit has over 4,600 ports
 ``voq_mgmt``  20% utilization, 0.40 placement density and 64 router
               passes, because 24 passes left nets unrouted
+``voq_ds``    the settings of ``voq_mgmt``, whose unit it lays out with
+              more rows
+``voq_up``    the same
+``sbuf``      macros placed by ``layout/macro_grid.tcl``, because the
+              macro placer had not placed its 32 banks after 22 minutes
+``dll_up``    macros placed by ``layout/macro_grid.tcl``, because it has
+              41 of them
 ============  ===========================================================
+
+``layout/macro_grid.tcl`` is the flow's ``MACRO_PLACEMENT_TCL``. It sorts
+the macros by name, so that the banks of one array stand together, and
+stacks them in columns, 10 um apart at least. The width that the columns
+leave is shared out as channels of standard cells, one to the left of each
+column, where the macros have their pins. The macros are fixed, and the
+macro placer then leaves them where they are. The positions are snapped to
+2.16 um vertically, a multiple of the row height and of the M4 pitch, so
+the pins stay on their tracks.
 
 A run passes when every net is routed, the router reports no violation, no
 setup or hold slack is negative at either corner and the routed netlist is
@@ -505,16 +521,98 @@ synthesized netlist.
 Layout results
 ~~~~~~~~~~~~~~
 
-The runs happen outside CI, on a shared machine. The runs with RAM macros
+The runs happen outside CI, on a shared machine. ``layout/figures.py``
+reads the figures from the reports of each run (``build/pnr/<run>``) and of
+its gate-level run (``build/gate/reset_<run>``). Cells leave out fill and
+tap cells and the macros. The area is that of the cells and macros, and the
+utilization is that area over the core. The slacks are in picoseconds, setup
+and hold at the slow (WC) and fast (BC) corners. The minutes add synthesis,
+layout and the equivalence check, and the memory is the peak of the three.
+
+Current RTL
+^^^^^^^^^^^
+
+These runs lay out the RTL of ``169f550``, the last change to ``rtl/``. The
+commit in the table is the one that the runner recorded, which differs from
+it only outside ``rtl/``. They were made on 21 December 2026 from 14:36 UTC
+at low priority, on a machine whose load was about three times its eight
+cores: ``ort`` alone with two threads, the others two at a time with one
+thread each (``PNR_CORES=1``, ``SYNTH_THREADS=1``, ``EQ_THREADS=1``). Each row comes from ``make pnr PNR_RUNS=<run>``, and
+its last column from ``make gate GATE_RUNS=<run>``.
+
+========  =======  =======  ======  =======  ====  =====  =====  =====  =====  ======  ===========  ===  ====  ======  ======
+run       RTL      cells    macros  area     util  setup  hold   setup  hold   router  equivalence  min  peak  layout  reset
+                                    um2            WC     WC     BC     BC     faults                    GB            from X
+========  =======  =======  ======  =======  ====  =====  =====  =====  =====  ======  ===========  ===  ====  ======  ======
+voq_ds    b09a8c2  200,243       4   26,830   25%    253   54.9  1,121   25.8       0  proved        44   3.7  pass    pass
+========  =======  =======  ======  =======  ====  =====  =====  =====  =====  ======  ===========  ===  ====  ======  ======
+
+``voq_ds`` routes without a router fault, meets setup and hold at both
+corners, is proved equal to its RTL, and leaves reset with every one-bit
+output known. Four of its wide data outputs stay unknown after reset, which
+the check allows. It is the only run that finished on the current RTL.
+
+The other runs did not finish. Their cells are those of synthesis, the
+minutes run from the start of synthesis to the stop, and the memory is the
+peak seen until then.
+
+=========================  =======  ======  =====  =============================  ===  ====
+run                        cells    macros  die    reached                        min  peak
+                                            (um)                                       GB
+=========================  =======  ======  =====  =============================  ===  ====
+``ort``                    704,338       6    586  macro placement, 27 minutes     33   3.4
+``sbuf``, macro placer     240,322      32    784  macro placement, 22 minutes     28   1.4
+``sbuf``, macro grid       240,322      32    784  global placement, 36 minutes,   40   3.6
+                                                   -3,260 ps
+``voq_up``                 240,182       4    434  detailed routing, first pass    62   6.1
+``dll_up``                 151,517      41    355  detailed routing, first pass    48   3.6
+=========================  =======  ======  =====  =============================  ===  ====
+
+``ort`` was stopped at 15:08 UTC, when its macro placer had run for 27
+minutes with two threads and not yet placed the six register files. At the
+pace of the other runs (46 minutes for the 200,000 cells of ``voq_ds``) a
+unit of 700,000 cells could not have finished in the time left, so it was
+not started again with ``layout/macro_grid.tcl``. Its synthesis misses
+2.5 ns by 38 ps on the path from the input ``ing_ort_cl_valid`` to
+``u_up.tbl_count_q``, which the layout estimate of synthesis meets with
+51 ps to spare.
+
+The first ``sbuf`` run was stopped after 22 minutes in the macro placer.
+The second, with its banks placed by ``layout/macro_grid.tcl`` in eight
+columns of four, placed them in 9 seconds, but timing-driven global
+placement reported a worst slack of -3,260 ps (total -6,305 ns) after 316
+iterations, and the run was stopped at 16:18 to free its core for
+``dll_up``. The shape of its banks is the cause to look at first:
+``fakeram7_32x576`` has its 1,160 pins on one edge, so it is 169 um tall,
+and the width limit of a sixth of the height makes it 28 um wide, six
+times the area that its bits take. The 32 banks then fill 152,000 of the
+183,000 um2 of the unit and spread it over a die of 784 um.
+
+``voq_up`` met setup at the slow corner with 112 ps to spare after global
+routing (47,927 um2, 26% utilization). Its router had 80,879 violations
+after the initial routing, before its first repair pass, when the run was
+stopped at 16:59, because the router alone held 6.1 GB, more than the 6 GB
+that these runs were allowed on the shared machine. It needs a run with more memory.
+
+``dll_up`` was started at 16:28 with its register files placed by
+``layout/macro_grid.tcl`` in five columns, and stopped at 17:16 in its first
+routing pass, so that the records could be written in the session's time.
+After global routing and its repair it missed setup at the slow corner by
+125 ps (total -43,394 ps). The worst path runs from ``u_rply.rs_rot_q`` to
+the output ``dll_fo_rd_bad``, the replay reader's nullify mark, which is
+formed in the same cycle from the SECDED flags of the replay RAM's read data
+(``rs_dbe`` in ``cs_dll_rply``) and leaves the unit without a flip-flop.
+doc/unit_interfaces.rst does not list it among the combinational outputs, so
+the fix belongs in the RTL: the mark should leave a register, or the port
+should be listed with the depth that its receiver allows.
+
+Earlier RTL
+^^^^^^^^^^^
+
+The runs below were not repeated on the current RTL. Those with RAM macros
 were made on 21 December 2026 from 06:52 UTC, two at a time with three
 threads each (``PNR_CORES=3``, ``SYNTH_THREADS=3``, ``EQ_THREADS=3``), each
-on a copy of the commit named in the table. ``layout/figures.py`` reads the
-figures from the reports of each run (``build/pnr/<run>``). Cells leave out
-fill and tap cells and the macros. The area is that of the cells and macros,
-and the utilization is that area over the core. The slacks are in
-picoseconds, setup and hold at the slow (WC) and fast (BC) corners. The
-minutes add synthesis, layout and the equivalence check, and the memory is the
-peak of the three.
+on a copy of the commit named in the table.
 
 ========  =======  =======  ======  =======  ====  =====  =====  =====  =====  ======  ===========  ===  ====  ======  =====
 run       RTL      cells    macros  area     util  setup  hold   setup  hold   router  equivalence  min  peak  layout  reset
@@ -539,22 +637,12 @@ entry in the next cycle (the unit tests of ``dv/unit/voq`` pass).
 receive path change of the data link layer and ingress and the failover
 engine and replay changes, which touch ``fover`` and ``dll_ds``.
 
-``dll_ds`` and ``voq_ds`` were started again on ``1e86660`` at 07:59 and
-08:13 UTC. ``dll_ds`` routed without a fault and met setup and hold at both
-corners at 08:51, but its equivalence check was still running at 09:00, so
-its row has no verdict, run time or memory. ``voq_ds`` was in global routing
-at 08:53 and was stopped there. The broadcast take port of the ordering
-queues and the tracker, crossbar and periphery changes were merged
-at 08:34 (``16b07e0``), after every run had started, so no run lays them
-out.
-
-``dll_up``, ``voq_up``, ``sbuf`` and ``ort`` were not laid out. ``sbuf`` was
-stopped in synthesis at 07:49 UTC and ``ort`` after 13 minutes of synthesis
-at 07:59, so that ``dll_ds`` and ``fover`` could be laid out again on the
-merged RTL before 09:00. At the pace of these runs on the shared machine (36
-to 48 minutes for 75,000 to 105,000 cells) the larger units could not have
-finished in the time left. Their arrays map to 41 (``dll_up``), 4
-(``voq_up``), 32 (``sbuf``) and 6 (``ort``) macros of the shapes above.
+``dll_ds`` was started again on ``1e86660`` at 07:59 UTC. It routed
+without a fault and met setup and hold at both corners at 08:51, but its
+equivalence check was still running at 09:00, so its row has no verdict, run
+time or memory. The broadcast take port of the ordering queues and the
+tracker, crossbar and periphery changes were merged at 08:34 (``16b07e0``),
+after these runs had started, so none of them lays those changes out.
 
 The runs without RAM macros were made between 00:56 and 03:20 UTC on older
 RTL, with the figures that the runner then gave. Their instances count fill
@@ -601,9 +689,6 @@ without RAM macros passed this check, and the crossbar's four unit tests
 passed on its synthesized netlist, in the runs of 00:56 to 03:20 UTC.
 Neither was repeated.
 
-The four-slot build has not been laid out as a whole. Its top with the
-units' layouts as blocks was not attempted, because the unit runs took the
-time (doc/known_issues.rst).
 
 Not yet measured
 ----------------
