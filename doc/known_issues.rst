@@ -18,34 +18,39 @@ Features not built or not shown
      - state
    * - layout of every unit
      - ``make pnr`` lays out the four-slot build unit by unit, outside CI.
-       The RAM arrays now map to compiler shapes, and the macro views are
-       written with their supply rails clear of the pins, so the runs with
-       RAM macros route without a router fault and meet setup and hold at
-       both corners: ``fover`` on the newest RTL of the failover engine
-       (``1e86660``), and ``voq_mgmt`` and ``dll_ds`` on ``8dff537``.
-       ``voq_mgmt`` meets hold at its descriptor RAM since ``cs_voq_store``
-       registers its writes. ``voq_mgmt`` lacks the broadcast take port,
-       merged at 08:34 UTC after every run had started. ``dll_ds`` on
-       ``1e86660``, with the receive path and replay changes, routed without
-       a fault and met setup and hold at both corners, but its equivalence
-       check was still running at 09:00, and ``voq_ds`` was stopped in
-       global routing. ``dll_up``, ``voq_up``, ``sbuf`` and ``ort`` were not
-       laid out in the time (two runs at a time on a shared machine). The
-       runs without RAM macros passed on older RTL (``ca3d8fe`` and
-       ``eb35842``) and were not repeated, so the later
-       changes to the ingress, egress, ordering queues, crossbar and tracker
-       are in none of them. See doc/synthesis.rst (Layout).
+       On the current RTL (``169f550``) ``voq_ds`` passes every layout
+       check and leaves reset with every one-bit output known. ``voq_up``
+       was stopped in detailed routing, because its router alone held
+       6.1 GB. ``dll_up`` was stopped in detailed routing to leave time for
+       the records, 125 ps short of setup after global routing on the path
+       to ``dll_fo_rd_bad``, which leaves ``cs_dll_rply`` from the SECDED
+       flags of the replay RAM's read data without a flip-flop. That port
+       needs a register in the RTL, or a place among the listed
+       combinational outputs.
+       ``ort`` and ``sbuf`` have no layout. The flow's macro placer had not
+       placed the six macros of ``ort`` (704,338 cells) after 27 minutes,
+       nor the 32 banks of ``sbuf`` after 22. With its banks placed by
+       ``layout/macro_grid.tcl``, ``sbuf`` was still in global placement
+       after 36 minutes at a worst slack of -3.3 ns and was stopped to free
+       its core. Its bank shape (``fakeram7_32x576``, 28 by 169 um) takes
+       152,000 of its 183,000 um2 and spreads it over a die of 784 um, so
+       the shape should change before it runs again. ``fover``,
+       ``voq_mgmt`` and ``dll_ds`` passed on earlier RTL (``8dff537`` and
+       ``1e86660``), the runs without RAM macros on ``ca3d8fe`` and
+       ``eb35842``, and none of them was repeated, so the later changes to
+       the ingress, egress, crossbar, tracker and failover engine are in no
+       finished layout, and those to the ordering queues only in
+       ``voq_ds``. See doc/synthesis.rst (Layout).
    * - gate-level and start-from-X runs
-     - ``make gate`` starts each routed netlist from X through reset. Those of
-       ``fover`` and ``voq_mgmt`` leave reset with every one-bit output
-       known. ``dll_ds`` on ``8dff537`` left ``dll_fo_rd_sop``,
-       ``dll_fo_rd_eop`` and ``dll_fo_rd_bad`` unknown, because the replay
-       reader's start and end marks had no reset. They are reset since
-       ``9a6d6a8``, and the routed netlist of ``dll_ds`` on ``1e86660``
-       leaves reset with every one-bit output known. The earlier netlists of the units without RAM macros passed,
-       and the crossbar's unit tests passed on its synthesized netlist, in the
-       runs of 00:56 to 03:20 UTC, and were not repeated. No top-level test runs on a
-       netlist.
+     - ``make gate`` starts each routed netlist from X through reset. That of
+       ``voq_ds`` on the current RTL leaves reset with every one-bit output
+       known. Those of ``fover`` and ``voq_mgmt`` on earlier RTL,
+       and of ``dll_ds`` on ``1e86660``, did so too. ``dll_ds``
+       on ``8dff537`` left ``dll_fo_rd_sop``, ``dll_fo_rd_eop`` and
+       ``dll_fo_rd_bad`` unknown, because the replay reader's start and end
+       marks had no reset, which ``9a6d6a8`` added. The earlier netlists of
+       the units without RAM macros passed, in the runs of 00:56 to 03:20 UTC, and were not
+       repeated. No top-level test runs on a netlist.
    * - unit tests on synthesized netlists
      - ``make gate GATE_UNITS=...`` runs them, and no test failed on
        ``b09a8c2``. The runs of the slot egress, the ordering queues, both
@@ -63,10 +68,11 @@ Features not built or not shown
    * - layout of the four-slot build as a whole
      - Not attempted. The top with the units' layouts as blocks (the stock
        flow's hierarchical block support) needs an abstract of every unit
-       layout, one block per port variant (the ingress, queue and egress
-       variants share a module name), and the unit runs on the newest RTL
-       first. These runs took the time, so ``make pnr`` ends with one
-       layout per unit and no GDS or timing of the whole build.
+       layout on the current RTL, one block per port variant (the ingress,
+       queue and egress variants share a module name). ``ort`` and ``sbuf``
+       have none, and most units were laid out on earlier RTL only, so
+       ``make pnr`` ends with one layout per unit and no GDS or timing of
+       the whole build. The unit runs took the two cores of the session.
    * - bound checkers in the team simulator
      - The checkers of the credit manager, the allocator, the crossbar, the
        queues, the containment engine and the replay buffer run in it on unit
