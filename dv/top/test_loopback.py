@@ -1,3 +1,4 @@
+import os
 from pathlib import Path
 
 import pytest
@@ -6,6 +7,10 @@ from common.runner import REPO, run_cocotb, top_simulator
 from top.cover_merge import merge, summary
 
 HERE = Path(__file__).resolve().parent
+# the runs against the reference switch check the tests and the model, not
+# the RTL, so they are left to the long regression
+LONG = os.environ.get("CS_LONG", "0") == "1"
+
 TOP_MODULES = ["top_tests", "top_main", "top_routing", "top_flow", "top_switching", "top_reset", "top_perf"]
 
 
@@ -19,6 +24,7 @@ def test_harness_against_reference_switch():
                parameters={"NUM_SLOTS": 3}, extra_env={"CS_NUM_SLOTS": "3"}, simulator=top_simulator())
 
 
+@pytest.mark.skipif(not LONG, reason="long regression, run with CS_LONG=1")
 @pytest.mark.parametrize("module", TOP_MODULES)
 def test_top_tests_against_reference_switch(module):
     name = f"top_reference_{module}"
