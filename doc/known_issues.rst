@@ -405,22 +405,21 @@ Weaknesses
        hand start on a ``pclk`` edge, except the read during reset of
        ``reset_under_traffic``, which now waits for one.
    * - mutants
-     - Rows 20, 45, 53 and 113 are waived. Row 20 is killed by its unit test
-       on the team simulator, which ``make mutants`` uses, where its extra
-       loop pass makes every free count unknown; on Verilator it survives.
-       Rows 45, 53 and 113 are equivalent wherever the rest of the switch can
-       take them, which the equivalence script cannot prove. Row 25 is proved
-       equivalent with one slot only. Rows 28 and 30 are proved equivalent,
-       and rows 119, 121 and 124 by the tie-off check of ``make formal``.
-       Rows 86, 90, 106, 115, 125 and 127 survive: no test stalls the reader
-       of a live port's held range on the last beat of a TLP when a replay is
-       asked for (row 127), and the others were not yet examined. Row 100
-       ran into the 600-second time-out of ``make mutants`` with its whole
-       test folder. ``make mutants`` runs the whole table in CI and fails
-       while any row survives or more than two are waived. Its run with two
-       jobs took 38 minutes on the shared machine, which would put CI past
-       80 minutes on two cores, until the slow rows name single tests. The
-       clock gate cell ``cs_clk_gate`` is instantiated by no unit.
+     - The table holds 129 rows. Two are waived, the most that may be. Row
+       86 (egress ordered list) is neither killed nor proved: its mutant
+       marks an entry sent in a cycle without a report, and no test or proof
+       shows whether that can change an output. Row 100 (data link layer
+       transmit packer) is not run in the team simulator, where its test
+       never returns to the testbench, and it was not run on Verilator. Rows
+       25, 28, 30, 53, 113, 119, 121 and 124 are proved equivalent in
+       ``make formal``: row 25 with one slot only, row 113 at one slot and
+       eight entries, and row 53 under the read stream contract of the data
+       link layers, which the checker of the data link layer asserts. Row 20
+       is killed only in the team simulator, whose four-state values show
+       its extra loop pass. Rows 122 and 123 were confirmed killed in the
+       team simulator only. The clock gate cell ``cs_clk_gate``, whose rows
+       34 and 39 are killed by its own unit test, is instantiated by no
+       unit.
 
 Continuous integration
 ----------------------

@@ -953,7 +953,10 @@ test file stay on one worker, and every top-level test is a pytest case of
 its own. The unit tests run on Verilator, which measures line and branch
 coverage. The testbenches of ``dv/top`` (the switch, the harness loopback and
 the reference switch) run in the team simulator, which compiles the switch
-anew for every run in a few seconds. ``TOP_SIM=verilator`` of ``make test``,
+anew for every run in a few seconds. The runs of the top-level test
+modules against the reference switch (``test_top_tests_against_reference_switch``)
+check the tests and the model rather than the RTL, and run in the long
+regression only. ``TOP_SIM=verilator`` of ``make test``,
 ``make test-long`` and ``make test-top`` (``CS_TOP_SIM`` in the environment)
 runs them on Verilator, which builds each switch simulator once per run. The
 top-level tests use two builds of ``cs_switch``:
