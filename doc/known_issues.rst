@@ -95,22 +95,14 @@ Features not built or not shown
        ``tracker_row_double_bit`` is the only one that flips two bits of a
        slot's table.
    * - long regression
-     - ``make test-long`` adds failover acceptance seeds 7 to 30, hot reset
-       seeds 3 to 8, the 16 cases of ``test_long`` (``link_errors``,
-       ``failover_kill_return_kill``, ``mixed_dma`` and
-       ``failover_under_dma`` on seeds 1 to 4), the tests that CI leaves out
-       (``LONG_ONLY``, ``LONG_ONLY_FURTHER`` and ``LONG_ONLY_FULL`` in
-       ``dv/top/test_top.py``) with the full build, and the four-slot
-       periphery unit test ``test_cfg_slots4``. Every run was without
-       coverage. Acceptance seeds 7 to 30 and hot reset seeds 3 to 8 passed
-       on commit ``9baa13b`` and have not been run since the changes that
-       followed it. On commit ``815c469`` the 16 cases of ``test_long``, the
-       14 ``LONG_ONLY`` variants, three tests of the full build and
-       ``test_cfg_slots4`` passed (34 cases) and none failed. The 79 tests of
-       ``LONG_ONLY_FURTHER`` and the full build's ``main_path`` and
-       ``failover_acceptance_seed1`` left CI after that and have not run in a
-       long regression, so ``make test-long`` has not run whole on the final
-       RTL.
+     - ``make test-long`` passed on the final RTL, with the switch in the team
+       simulator: its 145 cases beyond CI (the failover acceptance seeds 7
+       to 30, hot reset seeds 3 to 8, the 16 cases of ``test_long``, the 93
+       four-slot tests of ``LONG_ONLY`` and ``LONG_ONLY_FURTHER``, the five
+       tests of the full build and ``test_cfg_slots4``) ran on commit
+       ``e39bc84`` and none failed, and ``make test`` passed on the same
+       RTL with the seven runs against the reference switch. The long
+       regression was not run on Verilator.
 
 Targets not met
 ---------------

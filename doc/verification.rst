@@ -1094,15 +1094,14 @@ are added or no longer skipped. There are 145: 24 acceptance seeds, six hot
 reset seeds, 16 cases of ``test_long``, 93 four-slot tests (14 of
 ``LONG_ONLY`` and 79 of ``LONG_ONLY_FURTHER``), the five tests of the full
 build and the full build itself. Of the unit tests, only ``test_cfg_slots4``
-is long. All long runs were made with ``CS_COVERAGE=0`` and three workers.
-Acceptance seeds 7 to 30 and hot reset seeds 3 to 8 passed on commit
-``9baa13b``. The 16 cases of ``test_long``, the 14 ``LONG_ONLY`` variants,
-three tests of the full build (``mixed_dma``, ``upstream_busy_mix`` and
-``idle_latency``) and ``test_cfg_slots4`` passed on commit ``815c469`` (34
-cases, none failed, 33 minutes beside a CI run). The 79 tests of
-``LONG_ONLY_FURTHER`` and the full build's ``main_path`` and
-``failover_acceptance_seed1`` left CI after that and have not run in a long
-regression.
+is long. The runs against the reference switch of the top-level test
+modules are long since they left CI. The 144 test cases above and
+``test_cfg_slots4`` ran on commit ``e39bc84`` with the switch
+in the team simulator, ``CS_COVERAGE=0`` and six workers on six cores, and
+all 145 passed in 40 minutes of wall time. ``make test`` on the same RTL,
+with seven workers, passed all 309 of its cases, the seven runs against the
+reference switch among them. The long set was not run with the switch on
+Verilator.
 
 With the top level on Verilator, ``.ci/run`` was run on two cores (bound to
 cores 0 and 1 of the eight, with other work on the other six) in a clean
