@@ -416,43 +416,44 @@ Weaknesses
 Continuous integration
 ----------------------
 
-``.ci/run`` passed on a clean clone with an empty HOME on eight cores, on
-the final RTL with the cut test set (commit ``f18d4ea``), in about 32
-minutes: lint 136 s, elab 38 s, test 1,063 s (289 passed, 118 skipped as
-long regression, none failed), coverage 16 s (96.7% of lines, 98.2% of
-branches, every cover bin hit), formal 383 s and mutants 178 s (14 rows, all
-killed). That is above the 30 minutes aimed at; the ``dll_window`` proof
-(201 s) and the equivalence of mutant row 25 (181 s) hold most of the formal
-stage. The cut set was not run on two cores. From the eight-core run it is
-estimated at 70 to 80 minutes there, which is not a measurement.
+``.ci/run`` was run twice on clean clones with an empty HOME and a cold
+compiler cache, side by side on the eight cores of one machine: bound to
+cores 0 and 1 on commit ``e39bc84``, and bound to the other six on commit
+``363ffac``, which leaves the seven runs against the reference switch to
+the long regression and changes only documents besides. Both ran with the
+switch in the team simulator and the unit tests on Verilator.
 
-Before the cut, a run on commit 26dcc59 bound to two cores, while other work
-ran on the other six, passed lint in 161 s and elab in 35 s, and spent about
-16 to 26 minutes on the two switch builds and 18 on the unit tests. About 93
-minutes into the run, 72 of its 135 top-level tests had finished and none
-had failed; the run was then ended unfinished. It was estimated at about 145
-minutes in all, over the two hours that CI allows.
+==================  ================  ================
+step                two cores         six cores
+==================  ================  ================
+``make lint``       236 s             133 s
+``make elab``       40 s              39 s
+``make test``       4,058 s (309      1,347 s (301
+                    passed)           passed)
+``make coverage``   5 s               3 s
+``make formal``     501 s           490 s
+``make mutants``    not finished          not finished
+whole run           not finished            not finished
+==================  ================  ================
 
-The top-level tests held most of the time, at 73 s each, and about two
-thirds of each test's cycles are the bring-up and enumeration. After that
-run the CI set was cut to 64 top-level tests on the four-slot build: the
-acceptance test of every use case, the tests behind the README figures and
-a top-level test of every design review row that names one
-(doc/verification.rst, Tests in CI). The other 79 tests that CI ran on the
-four-slot build now run only in ``make test-long``. The cut has not been
-measured on two cores, so whether CI now fits its time there is not known.
+Coverage was 96.0% of lines and 97.2% of branches in both, from the unit
+tests on Verilator, with every cover bin hit. On two cores the test stage
+alone took 68 minutes, the seven reference runs included, which have since
+left it for the long regression, so ``.ci/run`` misses the 80 minutes aimed
+at there. On six cores the run misses the 30 minutes aimed at for eight,
+and eight cores were not measured on their own. The unit tests on Verilator
+(the data link layer, ingress and queue benches run four to seven minutes
+each) and the top-level tests, of which about 15,000 cycles each are the
+bring-up and enumeration, hold most of the test stage.
 
-The testbenches of ``dv/top`` now run in the team simulator, which compiles
-the switch with every run in seconds, so CI no longer spends 16 and 26
-minutes on the Verilator builds of the switch, and it runs ``main_path`` and
-``failover_acceptance_seed1`` on the eight-slot build again. Line and branch
-coverage comes from the unit tests on Verilator alone.
-Whether CI now fits 80 minutes on two cores is not measured. From the
-processor times of the runs, its test stage is estimated at about 69 minutes
-there (doc/verification.rst, Builds and run time), so with lint, elab,
-coverage, formal and mutants it may still exceed 80. The line and branch
-figures of the unit tests alone are not yet measured, and ``cs_switch.v``
-drops out of them because no unit testbench instantiates it.
+Both runs were still in make mutants when the session ended: on six
+cores 126 of the 129 rows had ended, on two cores 90, and every row that had
+ended was killed, proved or waived. Their whole times and the mutant counts
+are therefore not measured. Up to the mutant stage the two-core run took 80
+minutes and the six-core run 34, and the whole table took 38 minutes with two
+jobs on a loaded machine before its rows named single tests
+(doc/verification.rst, Mutants), so the two-core run is expected near 100
+minutes, within the two hours that CI allows but over the 80 aimed at.
 
 Accepted
 --------
