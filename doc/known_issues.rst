@@ -431,9 +431,9 @@ step                two cores         six cores
 ``make test``       4,058 s (309      1,347 s (301
                     passed)           passed)
 ``make coverage``   5 s               3 s
-``make formal``     501 s           490 s
-``make mutants``    not finished          not finished
-whole run           not finished            not finished
+``make formal``     501 s             490 s
+``make mutants``    not finished      617 s
+whole run           not finished      2,661 s, passed
 ==================  ================  ================
 
 Coverage was 96.0% of lines and 97.2% of branches in both, from the unit
@@ -446,14 +446,13 @@ and eight cores were not measured on their own. The unit tests on Verilator
 each) and the top-level tests, of which about 15,000 cycles each are the
 bring-up and enumeration, hold most of the test stage.
 
-Both runs were still in make mutants when the session ended: on six
-cores 126 of the 129 rows had ended, on two cores 90, and every row that had
-ended was killed, proved or waived. Their whole times and the mutant counts
-are therefore not measured. Up to the mutant stage the two-core run took 80
-minutes and the six-core run 34, and the whole table took 38 minutes with two
-jobs on a loaded machine before its rows named single tests
-(doc/verification.rst, Mutants), so the two-core run is expected near 100
-minutes, within the two hours that CI allows but over the 80 aimed at.
+The six-core run passed in 44 minutes, and its mutant stage printed
+``129 rows, 119 killed, 8 proved, 2 waived, 0 survived``. The two-core run
+was still in ``make mutants`` when the session ended, with 90 of the 129
+rows ended and none failed, so its whole time is not measured. Up to the
+mutant stage it took 81 minutes, and the table took 617 s on six jobs, so
+the two-core run is expected near 100 minutes, within the two hours that CI
+allows but over the 80 aimed at.
 
 Accepted
 --------

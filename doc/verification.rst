@@ -1811,8 +1811,10 @@ Run time
 
 Both CI runs of the final table (Continuous integration in
 doc/known_issues.rst) were still in ``make mutants`` when the session ended,
-with 126 of 129 rows ended on six cores and 90 on two and no row that had ended failing, so the table's whole time
-on two cores is not measured. An earlier run of 118 rows with two jobs, on
+except the six-core run, which ended after that. It took 617 s with six
+jobs and printed ``mutants: 129 rows, 119 killed, 8 proved, 2 waived, 0
+survived, 0 unproved, 0 no build, 0 no run``. The two-core run had ended 90
+rows, none failed, so the table's whole time on two cores is not measured. An earlier run of 118 rows with two jobs, on
 the shared machine at a load of about 25 on eight cores, took 38 minutes,
 while most rows of the data link layer, egress, tracker, shared buffer and
 ordering queues still named a whole test folder. Every row now names one
