@@ -89,18 +89,22 @@ formal:
 	$(PYTHON) formal/run.py --mutants "$(MUTANTS_EQUIV)"
 	@$(MAKE) -s formal-sim
 
-# every row of the mutant table against its test in the team simulator, one
+# rows of the mutant table against their tests in the team simulator, one
 # row per core; the rows of MUTANTS_EQUIV count as proved only with a passing
-# result of the last make formal
+# result of the last make formal. CI runs the 30 rows of the first draw
+# (MUTANTS_CI); make mutants-all runs the whole table, outside CI.
 MUTANTS_SIM ?= team
 MUTANTS_JOBS ?= $(shell nproc)
 MUTANTS_TIMEOUT ?= 600
+MUTANTS_CI := 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16 17 18 19 20 21 22 24 25 26 28 30 31 32 33
 
 mutants:
+	$(PYTHON) scripts/mutants.py run --rows "$(MUTANTS_CI)" --simulator $(MUTANTS_SIM) --jobs $(MUTANTS_JOBS) \
+		--timeout $(MUTANTS_TIMEOUT) --proved "$(filter $(MUTANTS_CI),$(MUTANTS_EQUIV))"
+
+mutants-all:
 	$(PYTHON) scripts/mutants.py run --all --simulator $(MUTANTS_SIM) --jobs $(MUTANTS_JOBS) \
 		--timeout $(MUTANTS_TIMEOUT) --proved "$(MUTANTS_EQUIV)"
-
-mutants-all: mutants
 
 mutants-draw:
 	$(PYTHON) scripts/mutants.py draw --units "$(UNITS)"

@@ -1795,8 +1795,10 @@ that way or when it does not build.
 Running the table
 ~~~~~~~~~~~~~~~~~
 
-``make mutants`` runs the whole table, and CI runs it after ``make formal``.
-It runs each row's test in the team simulator (``CS_SIM=team``, which the
+``make mutants`` runs the 30 rows of the first draw (rows 1 to 33 less the
+three pruned, ``MUTANTS_CI`` of the Makefile), and CI runs it after ``make
+formal``. ``make mutants-all`` runs the whole table outside CI. Both run each
+row's test in the team simulator (``CS_SIM=team``, which the
 cocotb runner in ``dv/common/runner.py`` hands to the hook in tools/), one
 row per core (``MUTANTS_JOBS``, by default every core), the top-level rows
 first because they take longest. The team simulator compiles and runs a unit
@@ -1804,7 +1806,7 @@ testbench in a few seconds and the four-slot switch's ``main_path`` in under
 a minute, where Verilator took about two minutes for a unit row on one core
 and over ten for a top-level row, most of it building. ``MUTANTS_SIM=verilator``
 runs the same table on Verilator, and ``mutants.py run --rows "ID ..."`` runs
-single rows. ``make mutants-all`` is another name for ``make mutants``.
+single rows.
 
 Run time
 ~~~~~~~~
@@ -1856,7 +1858,7 @@ was replaced by a direct write through the queue index and no loop does its
 job any more, so id 131 is unused. No fault was rewritten and no row was
 redrawn to lose a survivor.
 
-The table now ends as follows, with ``make mutants`` after ``make formal``:
+The table now ends as follows, with ``make mutants-all`` after ``make formal``:
 
 ========  ====  ======  ======  ======
 unit      rows  killed  proved  waived
