@@ -46,9 +46,9 @@ export SETUP_SLACK_MARGIN = 0
 export HOLD_SLACK_MARGIN ?= 30
 export TNS_END_PERCENT = 100
 
-# ports: resets get their delays once placed, hold is repaired once more
+# ports: resets are timed from the clock tree on, hold is repaired once more
 # after the clock tree, and the sign-off figures are written after the final
 # report
-export POST_DETAIL_PLACE_TCL = $(LAYOUT_REPO)/layout/reset_delays.tcl
+export PRE_CTS_TCL = $(LAYOUT_REPO)/layout/reset_delays.tcl
 export POST_CTS_TCL = $(LAYOUT_REPO)/layout/hold_repair.tcl
 export POST_FINAL_REPORT_TCL = $(LAYOUT_REPO)/layout/signoff.tcl

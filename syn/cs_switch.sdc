@@ -1,5 +1,5 @@
 set clk_period 2500
-set pclk_period 10000
+set pclk_period 2500
 set io_share 0.2
 set input_min 50
 set output_min -25
@@ -14,8 +14,8 @@ if {[llength [get_ports -quiet clk]]} {
 set_clock_uncertainty -setup 125 [get_clocks clk]
 set_clock_uncertainty -hold 25 [get_clocks clk]
 
-# pclk has no specified frequency and no phase relation to clk. It is taken
-# as 100 MHz so that its paths are timed at a realistic period.
+# pclk has no phase relation to clk and may run at any rate up to that of
+# clk, so it is timed at its fastest.
 set has_pclk [llength [get_ports -quiet pclk]]
 if {$has_pclk} {
   create_clock -name pclk -period $pclk_period [get_ports pclk]
@@ -78,9 +78,11 @@ if {$has_pclk} {
   set_output_delay -clock pclk -min $output_min $pclk_outputs
 }
 
-# The resets are asserted asynchronously and released through a reset
-# synchronizer in each domain. Their trees are built in layout, so they carry
-# no delay here and no path from them is timed.
+# The reset ports of cs_switch are asserted and released asynchronously, and
+# their synchronizers are inside, so no path from them is timed. A unit's
+# resets come from those synchronizers and are released on a clock edge, but
+# they are unbuffered until placement, so their paths stay false until
+# layout/reset_delays.tcl times them as inputs of their clock.
 if {[llength $reset_ports]} {
   set_false_path -from $reset_ports
 }
