@@ -131,11 +131,17 @@ for run in "${runs[@]}"; do
     verdict=" flow=$rc drc=$drc"
     figures="the flow stopped after routing (exit $rc)"
   else
-    # sign-off: every net routed, no router violation, no negative slack
+    # sign-off: every net routed, no router violation, no negative slack,
+    # and a recovery and removal check at every asynchronous clear
     verdict=$(awk -v drc="$drc" '
       /_slack/ { if ($3 == "none" || $3 + 0 < 0) bad = bad " " $1 "_" $2 "=" $3 }
       /^unrouted_nets/ { if ($2 != 0) bad = bad " unrouted=" $2 }
-      END { if (drc != 0) bad = bad " drc=" drc; print (bad == "" ? "ok" : bad) }' "$reports/signoff.txt")
+      /^unchecked_resets/ { resets = 1; if ($2 != 0) bad = bad " unchecked_resets=" $2 }
+      END {
+        if (!resets) bad = bad " unchecked_resets=none"
+        if (drc != 0) bad = bad " drc=" drc
+        print (bad == "" ? "ok" : bad)
+      }' "$reports/signoff.txt")
     figures=$(tr '\n' ' ' <"$reports/signoff.txt")
     cp "$reports/signoff.txt" "$out/signoff.txt"
   fi
