@@ -14,7 +14,7 @@ from pathlib import Path
 
 REPO = Path(__file__).resolve().parent.parent
 COLUMNS = ["run", "RTL", "cells", "macros", "area um2", "util", "setup WC", "hold WC",
-           "setup BC", "hold BC", "router", "equivalence", "min", "peak GB", "result",
+           "setup BC", "hold BC", "recovery", "removal", "clears", "router", "equivalence", "min", "peak GB", "result",
            "reset from X"]
 
 
@@ -74,6 +74,12 @@ def figures(build, run):
             for kind in ("setup", "hold"):
                 found = re.search(rf"^{kind}_slack {corner} (\S+)", signoff, re.M)
                 row[f"{kind} {corner}"] = found.group(1) if found else "?"
+        for kind in ("recovery", "removal"):
+            found = re.findall(rf"^{kind}_slack \S+ (\S+)", signoff, re.M)
+            slacks = [float(value) for value in found if value != "none"]
+            row[kind] = f"{min(slacks):.2f}" if found and len(slacks) == len(found) else "none"
+        checked = re.search(r"^checked_resets (\d+)", signoff, re.M)
+        row["clears"] = f"{int(checked.group(1)):,}" if checked else "?"
         unrouted = re.search(r"^unrouted_nets (\d+)", signoff, re.M)
         if unrouted and unrouted.group(1) != "0":
             row["result"] += f", {unrouted.group(1)} unrouted"
@@ -96,7 +102,7 @@ def figures(build, run):
     seconds.append(total.group(1) if total else None)
     peaks += re.findall(r"^\d_\d_\w+\s+\d+\s+(\d+)\s", flow or "", re.M)
     if all(value not in (None, "unknown") for value in seconds):
-        row["min"] = str(round(sum(float(value) for value in seconds) / 60))
+        row["min"] = f"{sum(float(value) for value in seconds) / 60:.1f}"
     peaks = [float(value) for value in peaks if value not in (None, "unknown")]
     if peaks:
         row["peak GB"] = f"{max(peaks) / 1024:.1f}"

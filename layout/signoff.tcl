@@ -36,6 +36,7 @@ foreach corner $::env(CORNERS) {
 # Every asynchronous set or clear that no tie cell holds must have a recovery
 # and a removal check, except in the synchronizer wrappers, whose paths are
 # false by the constraints.
+set checked 0
 set unchecked 0
 foreach pin [all_registers -async_pins] {
   if {[regexp {(^|[./])(sync_meta_q|rst_meta_q|rst_out_q)} [get_full_name $pin]]} {
@@ -49,10 +50,13 @@ foreach pin [all_registers -async_pins] {
       }
     }
   }
-  if {!$tied && ([get_property $pin slack_max] eq "INF" || [get_property $pin slack_min] eq "INF")} {
+  if {[get_property $pin slack_max] ne "INF" && [get_property $pin slack_min] ne "INF"} {
+    incr checked
+  } elseif {!$tied} {
     incr unchecked
   }
 }
+puts $out "checked_resets $checked"
 puts $out "unchecked_resets $unchecked"
 
 # a net with more than one pin and no wire is not routed
