@@ -18,8 +18,17 @@ Features not built or not shown
      - state
    * - layout of every unit
      - ``make pnr`` lays out the four-slot build unit by unit, outside CI.
-       On the current RTL (``169f550``) ``voq_ds`` passes every layout
-       check and leaves reset with every one-bit output known. ``voq_up``
+       On the current RTL (``169f550``) and constraints, ``fover``, ``xbar``,
+       ``credit`` and ``cont`` pass every layout check, recovery and removal
+       at every asynchronous clear included. No other unit was laid out with
+       these constraints, which time the reset of every unit as an input of
+       its clock and ``pclk`` at 2.5 ns: the data link layer, tracker,
+       ordering queues, ingress, egress, error unit, APB port, hot-plug
+       controller and top level have RTL changes under way, the
+       configuration space was last laid out on ``eb35842``, and the shared
+       buffer has no layout. With the earlier constraints, which left the
+       unit resets untimed, ``voq_ds`` passes every layout check on the
+       current RTL. ``voq_up``
        was stopped in detailed routing, because its router alone held
        6.1 GB. ``dll_up`` was stopped in detailed routing to leave time for
        the records, 125 ps short of setup after global routing on the path
@@ -34,23 +43,22 @@ Features not built or not shown
        after 36 minutes at a worst slack of -3.3 ns and was stopped to free
        its core. Its bank shape (``fakeram7_32x576``, 28 by 169 um) takes
        152,000 of its 183,000 um2 and spreads it over a die of 784 um, so
-       the shape should change before it runs again. ``fover``,
-       ``voq_mgmt`` and ``dll_ds`` passed on earlier RTL (``8dff537`` and
-       ``1e86660``), the runs without RAM macros on ``ca3d8fe`` and
-       ``eb35842``, and none of them was repeated, so the later changes to
-       the ingress, egress, crossbar, tracker and failover engine are in no
-       finished layout, and those to the ordering queues only in
-       ``voq_ds``. See doc/synthesis.rst (Layout).
+       the shape should change before it runs again. ``voq_mgmt`` and
+       ``dll_ds`` passed on earlier RTL (``8dff537`` and ``1e86660``), the
+       other runs without RAM macros on ``ca3d8fe`` and ``eb35842``, and
+       none of them was repeated. See doc/synthesis.rst (Layout).
    * - gate-level and start-from-X runs
-     - ``make gate`` starts each routed netlist from X through reset. That of
-       ``voq_ds`` on the current RTL leaves reset with every one-bit output
-       known. Those of ``fover`` and ``voq_mgmt`` on earlier RTL,
-       and of ``dll_ds`` on ``1e86660``, did so too. ``dll_ds``
+     - ``make gate`` starts each routed netlist from X through reset. Those
+       of ``fover``, ``xbar``, ``credit`` and ``cont`` on the current RTL
+       and constraints, and of ``voq_ds`` on the current RTL, leave reset
+       with every one-bit output known. That of ``voq_mgmt`` on earlier
+       RTL, and of ``dll_ds`` on ``1e86660``, did so too. ``dll_ds``
        on ``8dff537`` left ``dll_fo_rd_sop``, ``dll_fo_rd_eop`` and
        ``dll_fo_rd_bad`` unknown, because the replay reader's start and end
        marks had no reset, which ``9a6d6a8`` added. The earlier netlists of
-       the units without RAM macros passed, in the runs of 00:56 to 03:20 UTC, and were not
-       repeated. No top-level test runs on a netlist.
+       the other units without RAM macros passed, in the runs of 00:56 to
+       03:20 UTC, and were not repeated. No top-level test runs on a
+       netlist.
    * - unit tests on synthesized netlists
      - ``make gate GATE_UNITS=...`` runs them, and no test failed on
        ``b09a8c2``. The runs of the slot egress, the ordering queues, both

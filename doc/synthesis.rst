@@ -74,12 +74,12 @@ clock    period      uncertainty           source
 =======  ==========  ====================  ====================================
 clk      2,500 ps    125 setup, 25 hold    port ``clk`` (a virtual clock for a
                                            part without one)
-pclk     10,000 ps   125 setup, 25 hold    port ``pclk``
+pclk     2,500 ps    125 setup, 25 hold    port ``pclk``
 =======  ==========  ====================  ====================================
 
-The specification gives ``pclk`` no frequency and makes it asynchronous to
-``clk``. It is constrained at 100 MHz, a usual service-processor bus rate, so
-that its paths are timed at a realistic period.
+``pclk`` is asynchronous to ``clk`` and may run at any rate that is not
+faster than ``clk`` (doc/registers.rst), so it is constrained at the fastest
+of these, 2,500 ps.
 
 Every data port carries separate maximum and minimum delays on its clock. A
 fifth of the period is left on each side of a unit boundary for the
@@ -91,15 +91,25 @@ ports                  clock  input delay     output delay
                               max / min (ps)  max / min (ps)
 =====================  =====  ==============  ==============
 core data ports        clk    500 / 50        500 / -25
-APB data ports         pclk   2,000 / 50      2,000 / -25
+APB data ports         pclk   500 / 50        500 / -25
 slot sideband inputs   clk    500 / 50
-resets                 none
+``rst_n`` of a unit    clk    500 / 50
+``presetn`` of a unit  pclk   500 / 50
+resets of cs_switch    none
 =====================  =====  ==============  ==============
 
 The APB data ports are ``psel``, ``penable``, ``pwrite``, ``paddr``,
 ``pwdata``, ``pstrb``, ``prdata``, ``pready`` and ``pslverr``. The resets are
 ``rst_n`` and ``presetn``. The core data ports are all the others, the slot
 sideband outputs included.
+
+In the switch, the reset ports of every unit are driven by the reset
+synchronizers of ``cs_switch``, which release them on an edge of their own
+clock, so in a unit run they are inputs of that clock like the data ports.
+Their trees are built in layout, so they get their delays in layout only,
+from the clock tree stage on (see Layout), and recovery and removal are
+checked at every asynchronous clear that they reach. The reset ports of
+``cs_switch`` itself are asynchronous.
 
 The slot sideband inputs are asynchronous, but they are given ``clk`` delays so
 that a path that bypasses the synchronizer is still timed.
@@ -110,12 +120,16 @@ Timing exceptions
 ==============  ==========================  ================================
 exception       paths                       reason
 ==============  ==========================  ================================
-resets          false path from ``rst_n``   Each reset is asserted
-                and ``presetn``             asynchronously and released
-                                            through a reset synchronizer in
-                                            its own domain. Before placement
-                                            its tree is not built, so it
-                                            carries no delay.
+resets of       false path from ``rst_n``   Each is asserted and released
+cs_switch       and ``presetn`` of          asynchronously, and its reset
+                ``cs_switch``               synchronizer is inside.
+resets of a     false path from ``rst_n``   The reset is unbuffered until
+unit before     and ``presetn`` of a unit,  placement. At the start of the
+the clock tree  in synthesis and in layout  clock tree stage
+                until the clock tree stage  ``layout/reset_delays.tcl``
+                                            lifts the exception and times
+                                            the reset as an input of its
+                                            clock.
 first stages    false path to the first     The first stage samples another
                 stage of every              clock domain or an asynchronous
                 synchronizer wrapper        slot input, and the second stage
@@ -136,9 +150,9 @@ reset release   false path from the other   The reset input of
 No other path between ``clk`` and ``pclk`` is excepted. The APB request words
 (``hold_*_q`` to ``apb_cfg_*``) and the response words (``core_rdata_q`` and
 ``core_err_q`` to ``prdata`` and ``pslverr``) in ``cs_apb`` cross outside a
-synchronizer wrapper. Because the two clocks start together and 10 ns is a
-multiple of 2.5 ns, these paths are timed within one ``clk`` period. They meet
-it with over 2 ns to spare.
+synchronizer wrapper. Because the two clocks start together and have the
+same period, these paths are timed within one period. In the unit run of
+``cs_apb`` they meet it with over 2 ns to spare.
 
 Unit results
 ------------
@@ -149,13 +163,14 @@ in ``169f550``), on a machine shared with other jobs. Areas are of standard
 cells alone. Depth counts the cells of the worst path, the launching
 flip-flop excluded. The time is the wall time of synthesis with its reports
 and the memory its peak resident size, both from the run record
-(``run.json``).
+(``run.json``). The ``apb`` row was run again on commit ``4323d4f``, which
+constrains ``pclk`` at 2,500 ps, on the same RTL.
 
 ===================  ========================================  ======= =======  =======  =======  ========  =====  =====  ======
 unit                 arguments                                 cells    flops   area     slack    estimate  depth  time   memory
                                                                                 (µm²)    (ps)     (ps)             (s)    (MB)
 ===================  ========================================  ======= =======  =======  =======  ========  =====  =====  ======
-apb                  ``UNIT=apb``                                  590     195       96    1,389     1,447      3    0.4      69
+apb                  ``UNIT=apb``                                  588     195       96    1,323     1,408      4    0.2      68
 hp                   ``UNIT=hp``                                 4,021     897      616    1,200     1,225     17    0.8      77
 fover                ``UNIT=fover``                             14,804   3,428    2,074      208        10     11    3.1     131
 cont                 ``UNIT=cont``                               4,845     738      625       22       176     29    1.9     100
@@ -392,9 +407,16 @@ flow on the ASAP7 platform to a GDS file. The configuration times both corners
 (``CORNERS = WC BC``, the flow itself at ``WC``), reads the macros through
 ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``, and sets
 ``MACRO_PLACE_HALO = 2 2`` and ``GDS_ALLOW_EMPTY = fake.*``. Data ports carry
-the maximum and minimum delays of the constraints from the start. The resets
-get theirs after detailed placement (``layout/reset_delays.tcl``), because
-they are unbuffered until then, and their paths stay false.
+the maximum and minimum delays of the constraints from the start. The reset
+ports are false paths until placement, because they are unbuffered until
+then. ``layout/reset_delays.tcl`` runs at the start of the clock tree stage
+(``PRE_CTS_TCL``). It lifts the false path of ``rst_n`` and ``presetn`` and
+gives them the port delays and driving cell of ``clk`` and ``pclk``, so that
+the repairs of the clock tree stage and every later report take in the
+recovery and removal checks at the asynchronous clears. It runs there because
+the stage after detailed placement reads the floorplan's constraints again,
+while the clock tree stage writes its own, which every later stage reads.
+In ``cs_switch`` the script leaves the reset ports false.
 
 RAM macros
 ~~~~~~~~~~
@@ -509,10 +531,16 @@ macro placer then leaves them where they are. The positions are snapped to
 the pins stay on their tracks.
 
 A run passes when every net is routed, the router reports no violation, no
-setup or hold slack is negative at either corner and the routed netlist is
-proved equal to the unit's RTL. ``layout/signoff.tcl`` writes the slacks and
-the count of unrouted nets after the final report, and the runner copies them
-to ``build/pnr/<run>/signoff.txt``. The routed netlists are then started from
+setup, hold, recovery or removal slack is negative at either corner, every
+asynchronous set or clear has its recovery and removal checks, and the routed
+netlist is proved equal to the unit's RTL. ``layout/signoff.tcl`` writes the
+worst slack of all paths and of the asynchronous path group (recovery and
+removal) at each corner, the count of unrouted nets, and the count of
+asynchronous set and clear pins of registers that are checked. A pin held by
+a tie cell needs no check, and the synchronizer wrappers are left out,
+because their paths are false by the constraints. A run with any other pin
+unchecked, or without a recovery or removal figure, fails. The runner copies
+the figures to ``build/pnr/<run>/signoff.txt``. The routed netlists are then started from
 unknown state through reset in the gate-level simulator, and every one-bit
 output must be known after it (``make gate``, with ``dv/gate/reset_x.py``).
 The same target runs the crossbar's unit tests (``dv/unit/xbar``) on its
@@ -529,12 +557,52 @@ utilization is that area over the core. The slacks are in picoseconds, setup
 and hold at the slow (WC) and fast (BC) corners. The minutes add synthesis,
 layout and the equivalence check, and the memory is the peak of the three.
 
-Current RTL
-^^^^^^^^^^^
+Current RTL and constraints
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-These runs lay out the RTL of ``169f550``, the last change to ``rtl/``. The
-commit in the table is the one that the runner recorded, which differs from
-it only outside ``rtl/``. They were made on 21 December 2026 from 14:36 UTC
+These runs lay out the RTL of ``169f550``, the last change to ``rtl/``, with
+the constraints above. The commit in the table is the one that the runner
+recorded, which differs from it only outside ``rtl/``. They were made on
+22 December 2026 from 15:22 UTC, two at a time with two threads each
+(``PNR_CORES=2``, ``SYNTH_THREADS=2``, ``EQ_THREADS=2``), each on a copy of
+that commit, on a machine whose load rose to about twice its eight cores.
+Each row comes from ``make pnr PNR_RUNS=<run>`` with these settings, and its
+last column from ``make gate GATE_RUNS=<run>``. Recovery and removal are the
+worst slack of the asynchronous path group over both corners, and clears
+counts the asynchronous clear pins that have both checks.
+
+========  =======  ======  ======  =====  ====  =====  =====  =====  =====  ========  =======  ======  ======  ===========  ===  ====  ======  ======
+run       RTL      cells   macros  area   util  setup  hold   setup  hold   recovery  removal  clears  router  equivalence  min  peak  layout  reset
+                                   um2          WC     WC     BC     BC                                faults                    GB            from X
+========  =======  ======  ======  =====  ====  =====  =====  =====  =====  ========  =======  ======  ======  ===========  ===  ====  ======  ======
+fover     4fdf67a  34,833       8  6,524   43%    548   50.6    990   24.9     1,097     74.7     352       0  proved       1.3   0.7  pass    pass
+xbar      4fdf67a  29,414       0  3,346   42%    183   59.4    799   28.1     1,663     39.4     147       0  proved       2.5   1.2  pass    pass
+credit    4fdf67a  36,303       0  4,555   39%    406   87.7  1,124   29.2     1,234     61.2   3,683       0  proved       1.2   1.0  pass    pass
+cont      4fdf67a   5,671       0    593   49%    686   54.5  1,152   29.1     1,621     52.4      70       0  proved       0.5   0.4  pass    pass
+========  =======  ======  ======  =====  ====  =====  =====  =====  =====  ========  =======  ======  ======  ===========  ===  ====  ======  ======
+
+Every run routes without a router fault, meets setup, hold, recovery and
+removal at both corners, is proved equal to its RTL, and leaves reset with
+every one-bit output known. In each unit the clears counted are exactly its
+registers with an asynchronous reset, one pin each, and no other clear is
+left without a check. Six outputs of ``fover`` that are wider than one bit
+(``fo_egr_*``) and ``cont_ing_inj_hdr`` of ``cont`` stay unknown after reset,
+which the check allows.
+
+No other unit was laid out with these constraints. The data link layer,
+tracker, ordering queues, ingress, egress, error unit, APB port, hot-plug
+controller and top level have RTL changes under way, so they are to be laid
+out on the changed RTL. The configuration space was not run again, and its
+latest layout is that of ``eb35842`` below. The shared buffer has no layout
+(below).
+
+Current RTL, earlier constraints
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+These runs lay out the RTL of ``169f550`` with the earlier constraints, under
+which the reset ports of every unit were false paths, so no recovery or
+removal check ran, and ``pclk`` was timed at 10,000 ps. The commit in the
+table is the one that the runner recorded. They were made on 21 December 2026 from 14:36 UTC
 at low priority, on a machine whose load was about three times its eight
 cores: ``ort`` alone with two threads, the others two at a time with one
 thread each (``PNR_CORES=1``, ``SYNTH_THREADS=1``, ``EQ_THREADS=1``). Each row comes from ``make pnr PNR_RUNS=<run>``, and
@@ -609,7 +677,8 @@ should be listed with the depth that its receiver allows.
 Earlier RTL
 ^^^^^^^^^^^
 
-The runs below were not repeated on the current RTL. Those with RAM macros
+The runs below were not repeated on the current RTL. They were made with the
+earlier constraints. Those with RAM macros
 were made on 21 December 2026 from 06:52 UTC, two at a time with three
 threads each (``PNR_CORES=3``, ``SYNTH_THREADS=3``, ``EQ_THREADS=3``), each
 on a copy of the commit named in the table.
