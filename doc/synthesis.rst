@@ -575,24 +575,28 @@ counts the asynchronous clear pins that have both checks.
 run       RTL      cells   macros  area   util  setup  hold   setup  hold   recovery  removal  clears  router  equivalence  min  peak  layout  reset
                                    um2          WC     WC     BC     BC                                faults                    GB            from X
 ========  =======  ======  ======  =====  ====  =====  =====  =====  =====  ========  =======  ======  ======  ===========  ===  ====  ======  ======
+apb       4fdf67a   1,085       0    140   67%  1,602   51.5  1,749   27.9     1,752     33.2      84       0  proved       0.1   0.4  pass    pass
 fover     4fdf67a  34,833       8  6,524   43%    548   50.6    990   24.9     1,097     74.7     352       0  proved       1.3   0.7  pass    pass
 xbar      4fdf67a  29,414       0  3,346   42%    183   59.4    799   28.1     1,663     39.4     147       0  proved       2.5   1.2  pass    pass
 credit    4fdf67a  36,303       0  4,555   39%    406   87.7  1,124   29.2     1,234     61.2   3,683       0  proved       1.2   1.0  pass    pass
 cont      4fdf67a   5,671       0    593   49%    686   54.5  1,152   29.1     1,621     52.4      70       0  proved       0.5   0.4  pass    pass
 ========  =======  ======  ======  =====  ====  =====  =====  =====  =====  ========  =======  ======  ======  ===========  ===  ====  ======  ======
 
-Every run routes without a router fault, meets setup, hold, recovery and
+``apb`` was laid out to show the timing of ``presetn`` as a ``pclk`` input,
+although its RTL is being changed. Every run routes without a router fault, meets setup, hold, recovery and
 removal at both corners, is proved equal to its RTL, and leaves reset with
 every one-bit output known. In each unit the clears counted are exactly its
 registers with an asynchronous reset, one pin each, and no other clear is
-left without a check. Six outputs of ``fover`` that are wider than one bit
-(``fo_egr_*``) and ``cont_ing_inj_hdr`` of ``cont`` stay unknown after reset,
-which the check allows.
+left without a check. In ``apb`` the six clears of its synchronizer wrappers
+are left out, as their paths are false. Six outputs of ``fover`` that are
+wider than one bit (``fo_egr_*``), ``cont_ing_inj_hdr`` of ``cont`` and the
+request words ``apb_cfg_*`` of ``apb`` stay unknown after reset, which the
+check allows.
 
 No other unit was laid out with these constraints. The data link layer,
-tracker, ordering queues, ingress, egress, error unit, APB port, hot-plug
-controller and top level have RTL changes under way, so they are to be laid
-out on the changed RTL. The configuration space was not run again, and its
+tracker, ordering queues, ingress, egress, error unit, hot-plug controller
+and top level have RTL changes under way, so they are to be laid out on the
+changed RTL, and so is the APB port again. The configuration space was not run again, and its
 latest layout is that of ``eb35842`` below. The shared buffer has no layout
 (below).
 
