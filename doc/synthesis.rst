@@ -413,10 +413,11 @@ then. ``layout/reset_delays.tcl`` runs at the start of the clock tree stage
 (``PRE_CTS_TCL``). It lifts the false path of ``rst_n`` and ``presetn`` and
 gives them the port delays and driving cell of ``clk`` and ``pclk``, so that
 the repairs of the clock tree stage and every later report take in the
-recovery and removal checks at the asynchronous clears. It runs there because
-the stage after detailed placement reads the floorplan's constraints again,
-while the clock tree stage writes its own, which every later stage reads.
-In ``cs_switch`` the script leaves the reset ports false.
+recovery and removal checks at the asynchronous clears. It runs there, and
+not after detailed placement, because the placement stages write no
+constraints: the clock tree stage reads a copy of the floorplan's and writes
+its own, which every later stage reads. In ``cs_switch`` the script leaves
+the reset ports false.
 
 RAM macros
 ~~~~~~~~~~
