@@ -386,6 +386,30 @@ report and the best of all runs in the layout estimate (-742 ps before the
 redesign), but it misses 2,500 ps. After these two attempts the target is
 listed in doc/known_issues.rst with these figures and paths.
 
+The same RTL was synthesized again by ``make synth SYNTH_THREADS=2`` on
+commit ``3daa440``, which constrains ``pclk`` at 2,500 ps. It took 11 minutes
+32 seconds on a machine whose load was about twice its cores (727 s of CPU)
+and peaked at 5.3 GB of memory.
+
+=================  ==========================================================
+figure             value
+=================  ==========================================================
+cells              6,109,049 (714,894 registers)
+area               835,107 µm² of standard cells, RAMs excluded
+worst slack        -329 ps (path report), -585 ps (layout estimate)
+=================  ==========================================================
+
+No ``pclk`` path is among the 200 worst endpoints. They come from the
+request handshake from the egress through the crossbar into the queue
+(``g_port[9].u_egr/u_arb.egr_xb_req_src`` to ``g_port[8].u_voq/voq_xb_cand``,
+-329 ps, depth 46) and from the path of the first table above, from the
+egress's transmit ring into the tracker's walk (-313 ps, depth 25). The
+path report of this run is 68 ps better than that of the second attempt on
+the same RTL, and the layout estimate is the same. The constraint on ``pclk``
+is the only change between the two runs. With the clock out of reach,
+synthesis aims at the period that it can reach, so a small change of the
+constraints moves the netlist, and the target stays missed.
+
 Layout
 ------
 
