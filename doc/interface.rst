@@ -170,7 +170,8 @@ The receive stream has no ready, because a link cannot be stalled. A beat may
 carry up to S packet starts, so the stream can deliver any mix of TLPs and
 DLLPs at link rate. ``rx_valid`` may drop between beats of one TLP. A TLP may
 span beats, a DLLP never does. ``rx_err`` reports a framing or symbol error of
-the physical layer, which the switch counts as a Receiver Error.
+the physical layer, which the switch counts as a Receiver Error. A TLP cut
+short after a receiver error may end at any dword after its sequence dword.
 
 Transmit
 ~~~~~~~~
@@ -250,9 +251,9 @@ Bad TLP                    every TLP, received in DL_Init (FC_INIT2) or
                            ended with ``edb`` whose LCRC is not the
                            complement, and every TLP with a good LCRC whose
                            sequence number is neither NEXT_RCV_SEQ nor one of
-                           the 2,048 numbers before it, including those that
-                           arrive while a NAK is already scheduled, which the
-                           specification permits to be reported
+                           the 2,048 numbers before it, when it schedules
+                           the NAK (while a NAK is scheduled such a TLP is
+                           dropped silently, following section 3.6.3.1)
 Bad DLLP                   every DLLP with a wrong CRC, received outside
                            DL_Inactive
 Replay Timer Timeout       every expiry of the replay timer
@@ -264,8 +265,8 @@ REPLAY_NUM Rollover        every replay that rolls REPLAY_NUM over, where
 
 A nullified TLP (``edb`` and the complemented LCRC) and a duplicate TLP are
 not errors. A TLP that the MAC cuts short after a receiver error must end with
-``edb`` and a LCRC that is not the complement, and it is counted as a Bad TLP
-as well as the Receiver Error.
+``edb`` and a LCRC that is not the complement. It is dropped, NAKed unless a
+NAK is already scheduled, and counted as the Receiver Error only.
 
 .. include:: registers.rst
 
@@ -279,12 +280,12 @@ released through a two-stage synchronizer in its own clock domain.
 While ``rst_n`` is asserted, every port holds its link in DL_Inactive
 (``*_dl_down`` high, ``*_tx_valid`` low), receive beats are ignored, every slot
 has ``ds_link_disable`` high and ``ds_perst_n`` low, and an APB access
-completes with ``pslverr`` high and ``prdata`` zero. After ``rst_n`` is
-released the shared buffer builds its free lists, one row of every bank per
-cycle. No port leaves DL_Inactive before that is done, so a receive beat in the
-first cycle after the release is ignored and the link comes up only through
-the normal InitFC exchange. Every slot starts contained and stays so until
-software releases it.
+completes with ``pslverr`` high and ``prdata`` zero. The free lists of the
+shared buffer are ready when the core leaves reset, and a port whose
+``*_link_up`` is high leaves DL_Inactive four cycles after ``rst_n`` is
+released, so a receive beat in the first cycle after the release is ignored
+and the link comes up only through the normal InitFC exchange. Every slot
+starts contained and stays so until software releases it.
 
 At reset the containment policy of every slot is the one drawer firmware
 expects. A released slot is contained again by link loss, a malformed or
@@ -376,9 +377,10 @@ still tracked on either path.
 
 A path that came back while both were down sends its own held TLPs before
 any new TLP. If it goes down again before all of them have been sent and
-acknowledged, it keeps every one of them that its host has not
-acknowledged, including copies still inside the switch, and none that its
-host has. The next run sends them in the original order.
+acknowledged, it keeps the copies sent on its new link that its host has not
+acknowledged and the held TLPs not yet copied, including copies still inside
+the switch. Copies that its host has acknowledged are not kept, within the
+rule on late ACKs below. The next run sends them in the original order.
 
 The held TLPs of both paths are sent on one link, the older copies first.
 This also holds when a path that was resumed loses its link during training
