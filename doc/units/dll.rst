@@ -539,9 +539,9 @@ ends with ``dll_fo_rd_done`` and the link's own sequence space is untouched,
 so the transmitter keeps running. The TLPs behind the entry are lost.
 
 If a port that came back with held TLPs goes down again before they have all
-been read, its new held range runs from the oldest held TLP to its newest
-unacknowledged one, so TLPs of the new link that were already acknowledged
-are held again and replayed once more.
+been read, it keeps its new link's unacknowledged TLPs apart, ahead of the
+held range (a split port, above). TLPs of the new link that were already
+acknowledged are neither held again nor replayed.
 
 As section 3.6.3.1 allows, the ACK timer starts when a TLP has been handed
 to the ingress, so ``ing_dll_ready`` held low delays the ACK by as long.
