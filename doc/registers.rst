@@ -67,9 +67,7 @@ The request gets Unsupported Request, and is not applied, in the following
 cases:
 
 - it is a Type 1 request;
-- its function number is not 0 (no function implements ARI);
-- it addresses a device number of ``NUM_SLOTS`` or above on the internal bus;
-- its length is not one dword or its last byte enables are not zero.
+- its function number is not 0 (no function implements ARI).
 
 Each of these is logged as an Unsupported Request in the AER of the upstream
 bridge, with the request header. A poisoned write is not applied and gets
@@ -86,6 +84,13 @@ addressed function (the request's bus, device and function numbers for an
 Unsupported Request), the requester ID, tag, traffic class and attributes of
 the request, a byte count of 4 and a lower address of 0. A successful read
 returns one data dword.
+
+A Type 1 request to the internal bus for a device number of ``NUM_SLOTS`` or
+above does not reach the management port. The ingress answers it with
+Unsupported Request and the upstream bridge's Completer ID (its primary bus
+number, device 0, function 0). A configuration request whose Length is not one
+dword or whose Last DW BE is not zero is a Malformed TLP, which the ingress
+drops without a completion.
 
 Requests are served one at a time, from their arrival at the management port
 to the completion about eight cycles later, which configuration traffic never
@@ -209,9 +214,9 @@ is a command: Command Completed is set ``CMD_CYCLES`` cycles later (64 by
 default), and a second command restarts the count.
 
 Presence Detect State, MRL Sensor State and the attention button are debounced
-after their synchronizer. A new level is taken once it has held for
-``DEBOUNCE_CYCLES`` cycles (16 by default), so a bouncing contact raises one
-event and a pulse shorter than that raises none. The power fault input is not
+after their synchronizer. A new level is taken once it has held for the
+number of cycles in HP_DEBOUNCE (1,600,000 at reset), so a bouncing contact
+raises one event and a pulse shorter than that raises none. The power fault input is not
 debounced, and its rising edge sets Power Fault Detected. A power fault
 removes slot power and asserts PERST# at once, whatever Power Controller
 Control holds, because the Base Specification lets the power controller remove
@@ -235,12 +240,11 @@ offset      field                     bits    access  reset       meaning
 118h        Capabilities/Control      7       RO      1           ECRC Check Capable
 118h        Capabilities/Control      8       RWS     0           ECRC Check Enable, published as ``CS_BR_ECRC_CHK_BIT``
 11Ch-128h   Header Log                127:0   ROS     0           header of the first error, first TLP dword at 11Ch
+                                                                    (for a 3DW header the fourth dword is undefined)
 ==========  ========================  ======  ======  ==========  ===================================================
 
 Events of slot k are logged in function 1 + k, where an unmasked uncorrectable
-one also reaches the slot's containment trigger, so under the default policy
-an Unsupported Request or ACS Violation raised by the slot's own request
-contains the slot. They include the internal
+one also reaches the slot's containment trigger. They include the internal
 errors of the slot port's own storage, its replay buffer and the descriptor
 store of its ingress. Events of the upstream ports, including the internal
 errors of their replay buffers and descriptor stores, internal errors of the
@@ -324,7 +328,8 @@ offset   register         field          bits   access  reset      meaning
 014h     FO_STS           DEAD           5:4    RO      input      dead path still holds untransferred TLPs or requests
 014h     FO_STS           UNANSWERED     7:6    RO      input      written-off requests of the walked path still tracked after the walk
 014h     FO_STS           DRAIN_WAITS    15:8   RO      input      runs that stopped waiting for the dead ingress, saturating
-014h     FO_STS           COUNT          31:16  RO      input      failovers completed
+014h     FO_STS           COUNT          31:16  RO      input      failovers completed, including one at bring-up
+                                                                   when the standby path reaches DL_Active first
 018h     CT_EN            PORT           9:0    RW      0          cut-through enable of port p, bit p
 01Ch     UP_LINK          DIS            1:0    RW      0          hold UP0, UP1 disabled
 01Ch     UP_LINK          RETRAIN        9:8    W1P     0          retrain UP0, UP1
@@ -353,7 +358,8 @@ offset   register         field          bits   access  reset      meaning
 114h     DBE_CNT          COUNT          31:0   WC      0          uncorrectable double-bit SECDED errors
 118h     STALE_CNT        COUNT          31:0   WC      0          stale completions dropped
 11Ch     UNDERRUN_CNT     COUNT          31:0   WC      0          cut-through underruns
-120h+4k  MSG_CNT[k]       COUNT          31:0   WC      0          error messages received from slot k
+120h+4k  MSG_CNT[k]       COUNT          31:0   WC      0          error messages received on the port of slot k,
+                                                                   whatever their requester bus
 =======  ===============  =============  =====  ======  =========  ===================================================================
 
 FO_STS and SLOT_STS show ``fo_cfg_status`` and ``cont_cfg_status`` as driven by
@@ -383,7 +389,7 @@ its banks corrected a word, so several banks in one cycle count one each.
 STALE_CNT and UNDERRUN_CNT add the events of every unit in the cycle. Each
 ingress looks up at most one completion per cycle, so the stale count is exact.
 MSG_CNT[k] counts the ERR_COR, ERR_NONFATAL and ERR_FATAL messages received
-from slot k, whether or not the bridges forward them.
+on the port of slot k, whether or not the bridges forward them.
 
 HP_DEBOUNCE applies to the presence, MRL sensor and attention button inputs of
 every slot. Its reset value of 1,600,000 cycles is 4 ms at 400 MHz, and a
@@ -409,12 +415,15 @@ presence change while the release waits cancels it.
 bit    name        set by
 =====  ==========  ======================================================
 0      COR         an unmasked correctable error in any function
-1      NONFATAL    an unmasked non-fatal error in any function
+1      NONFATAL    an unmasked non-fatal error in any function, except an
+                    Unsupported Request while the function's Unsupported
+                    Request Reporting Enable is clear
 2      FATAL       an unmasked fatal error in any function
 3      SBE         a corrected SECDED error
 4      DBE         an uncorrectable SECDED error
 5      STALE       a stale completion
-6      FAILOVER    a failover completed (``fo_err_sp_evt[0]``)
+6      FAILOVER    a failover completed, as FO_STS COUNT counts it
+                    (``fo_err_sp_evt[0]``)
 7      FO_WAIT     a directed failover waits for PROCEED (``fo_err_sp_evt[1]``)
 8      CONTAIN     a slot was contained (``cont_err_sp_evt[0]``)
 9      QUIESCED    a quiesce finished (``cont_err_sp_evt[1]``)
