@@ -185,7 +185,7 @@ completion, ID message     bus inside a slot's secondary to subordinate
                            UR; outside: UP (UR when received on UP)
 Type 0 configuration       MGMT from UP, UR from any other port
 Type 1 configuration       internal bus, device below ``NUM_SLOTS``: MGMT,
-                           converted to Type 0; a slot's secondary bus:
+                           converted to Type 0, else UR; a slot's secondary bus:
                            that slot, converted to Type 0 for device 0 or
                            any device with ARI Forwarding, else UR; deeper
                            buses of a slot: that slot as Type 1; other
@@ -201,7 +201,10 @@ gathered message           from DS: MGMT (PME_TO_Ack); from MGMT: UP;
 =========================  =================================================
 
 A request, but not a completion, whose target slot has its link down
-(``dll_ing_dl_up`` low), is contained, or has Link Disable set gets UR.
+(``dll_ing_dl_up`` low), is contained, or has Link Disable set gets UR. A
+non-posted request other than a configuration request gets Completer Abort
+instead when the slot is contained and its CPL_CA is set in SLOT_CTL. Either
+completion carries the Completer ID of the arrival port's bridge.
 Every request or completion toward the host targets UP. ACS applies to TLPs
 received on a slot whose bridge enables it: Source Validation checks the bus
 of the requester (or completer) ID against the slot's bus range, Translation
