@@ -8,16 +8,23 @@ into merged.dat, with an annotated copy of the sources beside it. Line and
 branch figures are taken over the RTL after the exclusions of
 exclusions.txt. A line counts as hit when the innermost block or branch arm
 that holds it ran in any instance, and a branch arm counts as hit when it
-ran. Only runs on Verilator leave line and branch counts, so with the
-switch-level testbenches in the team simulator (make test's default) the
-figures count the unit tests alone; the report says how many runs of each
-kind it counts. The cover bins of the top-level tests are merged by
-dv/top/cover_merge.py, and every unhit bin must be listed in the
-exclusions. The check fails below either figure, on an unlisted bin, or
-when there is no data to check.
+ran. Only runs on Verilator leave line and branch counts; the report says
+how many runs of each kind it counts.
+
+Every source under rtl/ must have points, or be named in the exclusions,
+and so must every always block, function and conditional continuous
+assignment of a file that has points: a file, generate branch or function
+that no measured build compiled has no points and would otherwise drop out
+of the figures unseen. A file listed as holding no point must hold none of
+these. The cover
+bins of the top-level tests are merged by dv/top/cover_merge.py, and every
+unhit bin must be listed in the exclusions. The check fails below either figure, on an unmeasured source or
+block, on an unlisted bin, or when there is no data to check.
 """
 import argparse
+import bisect
 import fnmatch
+import re
 import subprocess
 import sys
 from collections import Counter, defaultdict
@@ -32,20 +39,21 @@ sys.path.insert(0, str(REPO / "dv"))
 from top import cover_merge  # noqa: E402
 
 
+KINDS = ("file", "empty", "part", "bin")
+
+
 def read_exclusions(path):
-    files, bins = [], {}
+    """Reasons keyed by kind and item."""
+    listed = {kind: {} for kind in KINDS}
     for number, line in enumerate(path.read_text().splitlines(), 1):
         line = line.strip()
         if not line or line.startswith("#"):
             continue
         parts = line.split(None, 2)
-        if len(parts) < 3 or parts[0] not in ("file", "bin"):
-            sys.exit(f"{path.name}:{number}: want 'file|bin ITEM REASON'")
-        if parts[0] == "file":
-            files.append((parts[1], parts[2]))
-        else:
-            bins[parts[1]] = parts[2]
-    return files, bins
+        if len(parts) < 3 or parts[0] not in KINDS:
+            sys.exit(f"{path.name}:{number}: want '{'|'.join(KINDS)} ITEM REASON'")
+        listed[parts[0]][parts[1]] = parts[2]
+    return listed
 
 
 def relative(name):
@@ -81,11 +89,14 @@ def read_points(merged):
 
 
 def file_figures(points):
-    """Lines and branch arms found and hit, per file."""
+    """Lines and branch arms found and hit, per file, and the source lines
+    that hold points."""
     spans = defaultdict(list)
     branches = defaultdict(lambda: [0, 0])
+    lines = defaultdict(set)
     for (name, _, _, kind, _, numbers), count in points.items():
         spans[name].append((len(numbers), numbers, count > 0))
+        lines[name].update(numbers)
         if kind == "branch":
             branches[name][0] += 1
             branches[name][1] += count > 0
@@ -98,7 +109,85 @@ def file_figures(points):
         found = len(innermost)
         hit = sum(innermost.values())
         figures[name] = (found, hit, branches[name][0], branches[name][1])
-    return figures
+    return figures, lines
+
+
+# comments and strings are blanked with their line breaks kept
+BLANK = re.compile(r"//[^\n]*|/\*.*?\*/|\"(?:\\.|[^\"\\])*\"", re.S)
+TOKEN = re.compile(r"\b(begin)\b(?:\s*:\s*(\w+))?|\b(end|endfunction|function|always\w*|assign)\b|;")
+FUNCTION = re.compile(r"function\s+(?:automatic\s+)?(?:(?:signed|integer|reg)\s+)?(?:\[[^\]]*\]\s*)?(\w+)")
+
+
+def conditional(assignment):
+    """Whether the right side is a conditional operator at its top level,
+    the only one that Verilator gives branch points."""
+    depth = 0
+    right = False
+    for char in assignment:
+        if char in "([{":
+            depth += 1
+        elif char in ")]}":
+            depth -= 1
+        elif depth == 0 and char == "=":
+            right = True
+        elif depth == 0 and right and char == "?":
+            return True
+    return False
+
+
+def code_units(path):
+    """Every always block, function and conditional continuous assignment of
+    a source, as (name, first line, last line); all but a function are named
+    by their innermost generate label, else by their first line."""
+    text = BLANK.sub(lambda match: re.sub(r"[^\n]", " ", match.group()), path.read_text(errors="replace"))
+    starts = [0] + [index + 1 for index, char in enumerate(text) if char == "\n"]
+    tokens = []
+    for match in TOKEN.finditer(text):
+        word = match.group(1) or match.group(3) or ";"
+        tokens.append((word, bisect.bisect_right(starts, match.start()), match.group(2), match.start()))
+
+    def closing(index, opener, closer):
+        depth = 0
+        for word, line, _, _ in tokens[index:]:
+            depth += (word == opener) - (word == closer)
+            if depth == 0:
+                return line
+        return tokens[-1][1]
+
+    units = []
+    labels = []
+    for index, (word, line, label, start) in enumerate(tokens):
+        if word == "begin":
+            labels.append(label)
+        elif word == "end" and labels:
+            labels.pop()
+        elif word.startswith("always") and index + 1 < len(tokens):
+            body = tokens[index + 1]
+            last = closing(index + 1, "begin", "end") if body[0] == "begin" else body[1]
+            names = [item for item in labels if item]
+            units.append((names[-1] if names else str(line), line, last))
+        elif word == "assign" and index + 1 < len(tokens) and conditional(text[start:tokens[index + 1][3]]):
+            names = [item for item in labels if item]
+            units.append((names[-1] if names else str(line), line, tokens[index + 1][1]))
+        elif word == "function":
+            name = FUNCTION.match(text, start)
+            units.append((name.group(1) if name else str(line), line, closing(index, "function", "endfunction")))
+    return units
+
+
+def unmeasured_units(name, lines, excluded):
+    """Blocks of a measured source that hold no point, and the exclusions
+    that name them."""
+    missing, used = [], set()
+    for unit, first, last in code_units(REPO / name):
+        if any(first <= number <= last for number in lines):
+            continue
+        key = f"{name}:{unit}"
+        if key in excluded:
+            used.add(key)
+        else:
+            missing.append(f"{name}:{unit} (lines {first} to {last})")
+    return missing, used
 
 
 def percent(hit, found):
@@ -142,19 +231,34 @@ def main():
     subprocess.run(["verilator_coverage", "--annotate", str(folder / "annotated"), str(merged)],
                    check=True, stdout=subprocess.DEVNULL)
 
-    excluded, listed_bins = read_exclusions(HERE / "exclusions.txt")
-    figures = file_figures(read_points(merged))
+    listed = read_exclusions(HERE / "exclusions.txt")
+    figures, point_lines = file_figures(read_points(merged))
     counted = {}
     used = set()
     for name, values in figures.items():
-        matches = [pattern for pattern, _ in excluded if fnmatch.fnmatch(name, pattern)]
+        matches = [pattern for pattern in listed["file"] if fnmatch.fnmatch(name, pattern)]
         used.update(matches)
         if not matches and name.startswith("rtl/"):
             counted[name] = values
-    unmeasured = sorted(str(path.relative_to(REPO)) for path in (REPO / "rtl").rglob("*.v")
-                        if str(path.relative_to(REPO)) not in figures
-                        and not any(fnmatch.fnmatch(str(path.relative_to(REPO)), pattern)
-                                    for pattern, _ in excluded))
+
+    # sources and blocks that no measured build compiled
+    sources = sorted(str(path.relative_to(REPO)) for suffix in ("*.v", "*.vh")
+                     for path in (REPO / "rtl").rglob(suffix))
+    unmeasured = []
+    for name in sources:
+        without = [pattern for pattern in listed["empty"] if fnmatch.fnmatch(name, pattern)]
+        skipped = [pattern for pattern in listed["file"] if fnmatch.fnmatch(name, pattern)]
+        used.update(without + skipped)
+        if name not in figures and not without and not skipped:
+            unmeasured.append(name)
+    # a source listed as holding no point must have no points and no blocks
+    not_empty = sorted(name for name in sources for pattern in listed["empty"]
+                       if fnmatch.fnmatch(name, pattern) and (name in figures or code_units(REPO / name)))
+    partial = []
+    for name in sorted(counted):
+        missing, named = unmeasured_units(name, point_lines[name], listed["part"])
+        partial += missing
+        used.update(named)
 
     lines_found = sum(v[0] for v in counted.values())
     lines_hit = sum(v[1] for v in counted.values())
@@ -178,24 +282,34 @@ def main():
                     key=lambda item: percent(item[1][1] + item[1][3], item[1][0] + item[1][2]))
     for name, (lf, lh, bf, bh) in ranked[:arguments.worst]:
         print(f"{name:44s} {lh:5d}/{lf:5d} {percent(lh, lf):5.1f}% {bh:5d}/{bf:5d} {percent(bh, bf):5.1f}%")
-    for pattern, _ in excluded:
-        if pattern not in used:
-            print(f"note: exclusion {pattern} matches no measured file")
+    for kind in ("file", "empty", "part"):
+        for item in listed[kind]:
+            if item not in used:
+                print(f"note: exclusion {kind} {item} matches nothing")
     for name in unmeasured:
-        print(f"note: {name} has no coverage points")
+        print(f"coverage: {name} has no points and is not excluded")
+    for name in not_empty:
+        print(f"coverage: {name} is listed as holding no point but has points or blocks")
+    for item in partial:
+        print(f"coverage: {item} has no points and is not excluded")
 
     (folder / "summary.txt").write_text(
         f"lines {lines_hit} {lines_found} {line_pct:.2f}\n"
         f"branches {branches_hit} {branches_found} {branch_pct:.2f}\n"
-        f"runs {unit_runs} unit {switch_runs} switch\n")
+        f"runs {unit_runs} unit {switch_runs} switch\n"
+        f"unmeasured {len(unmeasured) + len(partial)}\n")
 
     failed = False
     if line_pct < arguments.lines or branch_pct < arguments.branches:
         print("coverage: below target")
         failed = True
+    if unmeasured or not_empty or partial:
+        print(f"coverage: {len(unmeasured)} sources and {len(partial)} blocks unmeasured, "
+              f"{len(not_empty)} listed as holding no point that hold some")
+        failed = True
 
     print()
-    files, unlisted, now_hit = check_bins(build, listed_bins)
+    files, unlisted, now_hit = check_bins(build, listed["bin"])
     if files is None:
         print("cover points: no coverage_*.yml from a top-level test")
         failed = True
