@@ -34,8 +34,9 @@ lint-regs:
 PYTEST_DIST := -n $(TEST_JOBS) --dist loadgroup --no-loadscope-reorder
 
 # the switch-level testbenches of dv/top run in the team simulator, which
-# measures no line coverage, and the unit tests on Verilator;
-# TOP_SIM=verilator runs the switch on Verilator too
+# measures no line coverage, and the unit tests on Verilator; with coverage
+# on, main_path and hot_reset_from_host also run on Verilator to measure the
+# switch's top level, and TOP_SIM=verilator runs every switch test there
 TOP_SIM ?= team
 
 # the slowest cases of every run are listed at its end, to show what CI
@@ -66,7 +67,8 @@ sim-top:
 	CS_LONG=1 CS_TOP_SIM=$(TOP_SIM) CS_COVERAGE=$(COVERAGE) $(PYTHON) -m pytest dv/top/test_top.py -q -p no:cacheprovider -k test_build \
 		--durations=0 -s
 
-# line and branch figures of the last make test, and its cover points
+# line and branch figures of the last make test, and its cover points; an
+# RTL source or block without points fails unless the exclusions name it
 coverage:
 	$(PYTHON) dv/coverage/check.py --build $(BUILD)
 

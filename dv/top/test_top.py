@@ -4,7 +4,7 @@ from pathlib import Path
 
 import pytest
 
-from common.runner import REPO, build_cocotb, run_cocotb, top_simulator
+from common.runner import REPO, build_cocotb, coverage_on, run_cocotb, top_simulator
 
 HERE = Path(__file__).resolve().parent
 
@@ -88,6 +88,13 @@ else:
     LONG_ONLY_FULL = set(FULL_TESTS)
 
 
+# the team simulator records no line coverage, so when it runs the switch
+# these tests also run on Verilator with coverage, to measure cs_switch.v
+# itself, whose logic no unit testbench holds
+LINE_COVERAGE_TESTS = ["main_path", "hot_reset_from_host"]
+LINE_COVERAGE_RUN = coverage_on() and top_simulator() == "team"
+
+
 def acceptance_seeds():
     seeds = [int(item) for item in os.environ.get("CS_SEED", "").split(",") if item.strip()]
     if LONG:
@@ -121,7 +128,7 @@ def discover():
 TESTS = discover()
 
 # a misspelt name would keep its test in CI unnoticed
-unknown = (LONG_ONLY | LONG_ONLY_FURTHER | LONG_ONLY_FULL) - {name for _, name, _ in TESTS}
+unknown = (LONG_ONLY | LONG_ONLY_FURTHER | LONG_ONLY_FULL | set(LINE_COVERAGE_TESTS)) - {name for _, name, _ in TESTS}
 assert not unknown, f"not a top-level test: {sorted(unknown)}"
 
 # tests that fail on the current RTL stay in the suite as expected failures,
@@ -170,18 +177,26 @@ SPLIT_ARGS = ["--output-split", "5000", "--output-split-cfuncs", "500"]
 MAKE_VARS = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
 
 
-def build(config):
-    return build_cocotb(f"top_{config}", "cs_switch", sources(config), parameters=parameters(config),
-                        extra_args=SPLIT_ARGS, public_all=False, make_vars=MAKE_VARS, simulator=top_simulator())
+def build_name(config, simulator):
+    # a build in the other simulator keeps a folder of its own
+    return f"top_{config}" if simulator == top_simulator() else f"top_{config}_{simulator}"
 
 
-def run(config, module, testcase, seed=1, long=False, case=None):
-    name = f"top_{config}"
+def build(config, simulator=None):
+    simulator = simulator or top_simulator()
+    return build_cocotb(build_name(config, simulator), "cs_switch", sources(config), parameters=parameters(config),
+                        extra_args=SPLIT_ARGS, public_all=False, make_vars=MAKE_VARS, simulator=simulator)
+
+
+def run(config, module, testcase, seed=1, long=False, case=None, simulator=None):
+    simulator = simulator or top_simulator()
+    name = build_name(config, simulator)
     run_dir = f"{testcase}_seed{seed}" if long else case or testcase
     trace_dir = REPO / "build" / name / (run_dir if long else "")
     settings = parameters(config)
     # every FIGURE line of a run is also kept in build/figures, one file a run
-    figures = REPO / "build" / "figures" / f"{config}_{run_dir}{'' if long else f'_seed{seed}'}.txt"
+    label = name.removeprefix("top_")
+    figures = REPO / "build" / "figures" / f"{label}_{run_dir}{'' if long else f'_seed{seed}'}.txt"
     figures.parent.mkdir(parents=True, exist_ok=True)
     figures.unlink(missing_ok=True)
     extra_env = {"CS_TRACE_DIR": str(trace_dir), "CS_NUM_SLOTS": str(settings["NUM_SLOTS"]),
@@ -195,7 +210,7 @@ def run(config, module, testcase, seed=1, long=False, case=None):
     run_cocotb(name, "cs_switch", sources(config), f"top.{module}", parameters=settings,
                testcase=f"{module}.{testcase}", seed=seed, test_dir=HERE, public_all=False,
                extra_args=SPLIT_ARGS, make_vars=MAKE_VARS, run_dir=run_dir, extra_env=extra_env,
-               simulator=top_simulator())
+               simulator=simulator)
 
 
 def cases(config, names=None):
@@ -239,6 +254,19 @@ def test_slots4(module, testcase):
 @pytest.mark.parametrize("module,testcase", cases("full", FULL_TESTS))
 def test_full(module, testcase):
     run("full", module, testcase)
+
+
+@pytest.mark.top_build
+@pytest.mark.skipif(not LINE_COVERAGE_RUN, reason="with coverage and the switch in the team simulator only")
+def test_line_coverage_build():
+    build("slots4", simulator="verilator")
+
+
+@pytest.mark.top
+@pytest.mark.skipif(not LINE_COVERAGE_RUN, reason="with coverage and the switch in the team simulator only")
+@pytest.mark.parametrize("module,testcase", cases("slots4", LINE_COVERAGE_TESTS))
+def test_line_coverage(module, testcase):
+    run("slots4", module, testcase, simulator="verilator")
 
 
 @pytest.mark.top
