@@ -445,7 +445,11 @@ whole run           not finished      2,661 s, passed
 ==================  ================  ================
 
 Coverage was 96.0% of lines and 97.2% of branches in both, from the unit
-tests on Verilator, with every cover bin hit. On two cores the test stage
+tests on Verilator, with every cover bin hit. ``cs_switch.v`` was not counted
+then. ``make test`` now also builds the four-slot switch on Verilator and runs
+two tests on it to measure it, which took 344 s of wall time and 436 s of
+processor time on two cores of the shared machine and is not in the times
+above (doc/verification.rst, Line and branch coverage). On two cores the test stage
 alone took 68 minutes, the seven reference runs included, which have since
 left it for the long regression, so ``.ci/run`` misses the 80 minutes aimed
 at there. On six cores the run misses the 30 minutes aimed at for eight,

@@ -1299,15 +1299,23 @@ Line and branch coverage
 ------------------------
 
 ``make test`` builds every Verilator simulator with line coverage
-(``--coverage-line``). The team simulator measures none, so with the top
-level there (the default of ``make test``) the line and branch figures count
-the unit tests alone. ``make coverage`` prints how many unit and
-switch-level runs its figures count. The cover points come from the
-top-level Python environment and count in either simulator. Verilator 5.052 counts each block of statements as a
-line point and each arm of an ``if``, ``case`` or conditional operator as a
-branch point, and has no separate branch option. Every run writes its counts
-to a file of its own below ``build/coverage/``. ``COVERAGE=0`` builds without
-coverage, and ``make mutants`` always does.
+(``--coverage-line``). The team simulator measures none, so while the
+switch-level tests run there (the default of ``make test``), ``main_path``
+and ``hot_reset_from_host`` also run on Verilator on the four-slot build
+(``test_line_coverage`` of ``dv/top/test_top.py``, built as
+``top_slots4_verilator``). They measure ``cs_switch.v``, which no unit
+testbench instantiates: the core reset synchronizer, the hot reset register
+and ``ds_hot_reset``, the gating of link-up by the free lists, the
+management lookup stage and the error and header log collection. With
+``TOP_SIM=verilator`` every switch-level test is measured and the two are not
+repeated, and with ``COVERAGE=0`` they do not run. ``make coverage`` prints
+how many unit and switch-level runs its figures count. The cover points come
+from the top-level Python environment and count in either simulator.
+Verilator 5.052 counts each block of statements as a line point and each arm
+of an ``if``, ``case`` or conditional operator as a branch point, and has no
+separate branch option. Every run writes its counts to a file of its own
+below ``build/coverage/``. ``COVERAGE=0`` builds without coverage, and ``make
+mutants`` always does.
 
 ``make coverage`` merges the files of the last ``make test`` with
 ``verilator_coverage`` into ``build/coverage/merged.dat``, writes an annotated
@@ -1323,11 +1331,19 @@ line        a source line whose innermost block or branch arm ran at least
 branch      a branch arm that ran at least once in any instance
 ==========  ===============================================================
 
-The target fails below 90% of lines or 90% of branches, when there is no
-coverage data, and when a cover bin of the top-level tests is unhit and not
-listed in the exclusions. It merges the cover points into
-``build/coverage_top.yml`` as ``make coverage-top`` does, and notes a listed
-bin that is hit so that its line can go.
+A source that no measured build compiles has no points, and neither has a
+generate branch or a function that no build elaborates. Such code is never
+left out of the figures unseen: every ``.v`` and ``.vh`` file under ``rtl/``
+must have points or be named in the exclusions, and so must every always
+block, function and conditional continuous assignment of a file that has
+points. A file listed as holding no point must hold none of these.
+
+The target fails below 90% of lines or 90% of branches, on a source or block
+without points that the exclusions do not name, when there is no coverage
+data, and when a cover bin of the top-level tests is unhit and not listed in
+the exclusions. It merges the cover points into ``build/coverage_top.yml`` as
+``make coverage-top`` does, and notes a listed bin that is hit so that its
+line can go.
 
 ``dv/coverage/exclusions.txt`` holds every exclusion with its reason, one a
 line:
@@ -1343,52 +1359,47 @@ models)                                 are not shipped
 ``cs_ram_macro_sp``,                    mapping onto PDK macros, simulated by
 ``cs_ram_macro_1r1w``                   the macro models at one fixed shape
                                         per build
-bin ``top.dll.event`` ``seq_wrap``      no top-level test yet drives a link
-                                        past sequence number 4095
-bin ``top.model.event``                 no top-level test yet sees a posted
-``duplicate_after_failover``            write reach the host twice after a
-                                        failover
+``cs_secded64_enc``,                    no point: continuous assignments
+``cs_secded64_dec``                     without a conditional operator
+the include files but ``cs_dll.vh``,    no point: localparams only
+``cs_ing.vh`` and ``cs_ort.vh``
 ======================================  ======================================
 
-The line and branch figures of the unit tests alone have not been measured,
-because the ``make test`` started for them was ended after 30 of about 100
-unit cases. ``cs_switch.v`` is instantiated by no unit testbench, so with the
-top level in the team simulator it has no coverage points, and ``make
-coverage`` names it in a note instead of counting it.
-
-Every unit test (``pytest dv/unit``, 77 passed and 1 expected failure in 28
-minutes on two workers of the shared machine) and nine top-level tests on the
-four-slot build (``main_path``, ``containment_link_loss``,
-``failover_acceptance_seed1``, ``link_errors_acceptance``,
-``sram_double_bit``, ``cut_through_bad_tlp``, ``acs_redirect``,
-``atomic_ops`` and ``ordering_backpressure``) gave the following with
-``make coverage``'s script. The whole ``make test`` was not run with
-coverage, so the figure of every test together is not known.
+The tests of ``make test`` were run with coverage as ``pytest dv/unit`` (116
+passed, one skipped) and ``pytest dv/top`` (the two runs of
+``test_line_coverage``, and 74 tests passed in the team simulator), on two
+workers each and not as one ``make test``. ``make coverage`` then passed with
+every cover bin hit, on the RTL of commit ``0197380``:
 
 =========  ===============  ========
 figure     hit / found      share
 =========  ===============  ========
-lines      4,517 / 4,714    95.8%
-branches   1,858 / 1,910    97.3%
+lines      5,419 / 5,639    96.1%
+branches   2,226 / 2,282    97.5%
 =========  ===============  ========
 
-The nine top-level tests left six cover bins unhit besides the two listed
-(``top.cpl.status`` 4, ``partner_credit_exhausted``, ``malformed``,
-``reissued``, ``stale`` and ``written_off``), so the target failed on that
-data as it should. The worst files were ``cs_ort_lowest`` (0 of 7 lines),
-the functions of ``cs_dll.vh`` (30 of 118 lines), ``cs_sbuf_acct`` (78% of
-lines, 62% of branches) and ``cs_sbuf_rdarb`` (73% of lines). The lines of
+``cs_switch.v`` has 26 of 34 lines and 11 of 16 branches. Its unhit points
+choose the header for the AER header log among sources of errors that the
+two tests do not raise (uncorrectable descriptors, damaged injected
+completions and the management port). The unit tests alone fail the target,
+because ``cs_switch.v`` then has no points. The worst files are
+``cs_ort_lowest`` (0 of 7 lines), the functions of ``cs_dll.vh`` (33 of 131
+lines), ``cs_sbuf_acct`` (78% of lines, 62% of branches) and
+``cs_sbuf_rdarb`` (73% of lines). The lines of
 ``cs_ort_lowest`` are a function that only computes constant masks during
 elaboration, so Verilator never counts it at run time, and part of
-``cs_dll.vh`` is likely the same. Four files hold only continuous
-assignments and give Verilator no point (``cs_clk_gate``,
-``cs_secded64_enc``, ``cs_secded64_dec`` and ``cs_ing``). A conditional
-operator counts as a branch wherever it stands, but an assignment without
-one is not counted as a line.
+``cs_dll.vh`` is likely the same. A conditional operator of a continuous
+assignment counts as a branch only at the top level of its right side, and a
+continuous assignment without one is not counted as a line.
 
-Coverage costs build and run time. Measured on a subset while the machine was
-shared (load average 7 to 29 on eight cores), with the compiler cache off and
-two compile jobs:
+Coverage costs build and run time. The four-slot switch built for
+``test_line_coverage``, and its two runs, took 344 s of wall time and 436 s of
+processor time on two cores (``taskset -c 6,7``, two compile jobs, compiler
+cache off) while the machine was shared (load average about 15 on eight
+cores), of which the build took 296 s. On the idle machine the same build
+took 198 s and 354 s of processor time. The other figures were measured on a
+subset while the machine was shared (load average 7 to 29 on eight cores),
+with the compiler cache off and two compile jobs:
 
 =================================  ==============  ==============
 run                                without         with coverage
