@@ -343,6 +343,13 @@ module cs_switch #(
   wire [NL*4-1:0] ing_ort_cl_tbl;
   wire [NL*UPW-1:0] ing_ort_cl_idx;
   wire [NL-1:0] ing_ort_cl_good;
+  wire [CS_NUM_UP-1:0] up_ort_ln_valid;
+  wire [CS_NUM_UP-1:0] up_ort_ln_taken;
+  wire [CS_NUM_UP*CS_CLS_W-1:0] up_ort_ln_cls;
+  wire [CS_NUM_UP*IW-1:0] up_ort_ln_idx;
+  wire [CS_NUM_UP*96-1:0] up_ort_ln_hdr;
+  wire [CS_NUM_UP-1:0] up_ort_ln_bad;
+  wire [CS_NUM_UP*IW-1:0] up_ort_ln_bad_idx;
   wire [2*11-1:0] ort_fo_path_count;
   wire [NUM_SLOTS-1:0] cont_ort_walk_en;
   wire [NUM_SLOTS-1:0] cont_ort_walk_ready;
@@ -623,6 +630,9 @@ module cs_switch #(
       wire [CS_D_NCELLS_W-1:0] ing_voq_close_ncell;
       wire ing_voq_close_bad;
       wire [CS_D_DIGEST_W-1:0] ing_voq_close_digest;
+      /* verilator lint_off UNUSEDSIGNAL */  // the tracker orders completions of the upstream ingresses only
+      wire ing_ort_ln_valid_w;
+      /* verilator lint_on UNUSEDSIGNAL */
       wire ing_voq_drop_valid;
       wire [CS_D_CELLS_W-1:0] ing_voq_drop_cells;
       wire [CS_D_NCELLS_W-1:0] ing_voq_drop_ncell;
@@ -681,6 +691,13 @@ module cs_switch #(
         assign up_fo_rd_lost[port] = dll_fo_rd_lost;
         assign up_fo_split[port] = dll_fo_split;
         assign up_egr_fo_commit[port] = egr_fo_commit;
+        assign up_ort_ln_valid[port] = ing_ort_ln_valid_w;
+        assign up_ort_ln_taken[port] = ing_voq_link_valid;
+        assign up_ort_ln_cls[port*CS_CLS_W+:CS_CLS_W] = ing_voq_link_desc[CS_D_CLS_LSB+:CS_CLS_W];
+        assign up_ort_ln_idx[port*IW+:IW] = voq_ing_link_idx;
+        assign up_ort_ln_hdr[port*96+:96] = ing_voq_link_desc[CS_D_HDR_LSB+:96];
+        assign up_ort_ln_bad[port] = ing_voq_close_valid && ing_voq_close_bad;
+        assign up_ort_ln_bad_idx[port*IW+:IW] = ing_voq_close_idx;
         assign up_rx_drained[port] = dll_rx_drained;
         assign up_ing_idle[port] = ing_idle;
         assign up_fo_rd_valid[port] = dll_fo_rd_valid;
@@ -898,6 +915,7 @@ module cs_switch #(
           .ing_ort_cl_tbl      (ing_ort_cl_tbl[4*port+:4]),
           .ing_ort_cl_idx      (ing_ort_cl_idx[UPW*port+:UPW]),
           .ing_ort_cl_good     (ing_ort_cl_good[port]),
+          .ing_ort_ln_valid    (ing_ort_ln_valid_w),
           .cont_ing_inj_valid  (cont_ing_inj_valid[port]),
           .cont_ing_inj_hdr    (cont_ing_inj_hdr[96*port+:96]),
           .cont_ing_inj_track  (cont_ing_inj_track[port]),
@@ -1199,6 +1217,7 @@ module cs_switch #(
       .ing_ort_cl_tbl      (),
       .ing_ort_cl_idx      (),
       .ing_ort_cl_good     (),
+      .ing_ort_ln_valid    (),
       .cont_ing_inj_valid  (1'b0),
       .cont_ing_inj_hdr    (96'd0),
       .cont_ing_inj_track  (1'b0),
@@ -1563,6 +1582,15 @@ module cs_switch #(
       .ing_ort_cl_tbl     (ing_ort_cl_tbl),
       .ing_ort_cl_idx     (ing_ort_cl_idx),
       .ing_ort_cl_good    (ing_ort_cl_good),
+      .ing_ort_ln_valid   (up_ort_ln_valid),
+      .ing_ort_ln_taken   (up_ort_ln_taken),
+      .ing_ort_ln_cls     (up_ort_ln_cls),
+      .ing_ort_ln_idx     (up_ort_ln_idx),
+      .ing_ort_ln_hdr     (up_ort_ln_hdr),
+      .ing_ort_ln_bad     (up_ort_ln_bad),
+      .ing_ort_ln_bad_idx (up_ort_ln_bad_idx),
+      .xb_ort_commit_valid(xb_voq_commit_valid[0+:CS_NUM_UP*NS]),
+      .xb_ort_commit_idx  (xb_voq_commit_idx[0+:CS_NUM_UP*NS*IW]),
       .ort_stale_count    (),
       .fo_ort_walk_en     (fo_ort_walk_en),
       .fo_ort_walk_path   (fo_ort_walk_path),

@@ -53,6 +53,7 @@ module cs_ing #(
     ing_ort_cl_tbl,
     ing_ort_cl_idx,
     ing_ort_cl_good,
+    ing_ort_ln_valid,
     cont_ing_inj_valid,
     cont_ing_inj_hdr,
     cont_ing_inj_track,
@@ -148,6 +149,7 @@ module cs_ing #(
   output wire [CS_ING_TBL_W-1:0] ing_ort_cl_tbl;
   output wire [CS_ORT_UP_IDX_W-1:0] ing_ort_cl_idx;
   output wire ing_ort_cl_good;
+  output wire ing_ort_ln_valid;
 
   input wire cont_ing_inj_valid;
   input wire [CS_ING_CPL_HDR_W-1:0] cont_ing_inj_hdr;
@@ -426,6 +428,7 @@ module cs_ing #(
       .ing_ort_cl_tbl      (ing_ort_cl_tbl),
       .ing_ort_cl_idx      (ing_ort_cl_idx),
       .ing_ort_cl_good     (ing_ort_cl_good),
+      .ing_ort_ln_valid    (ing_ort_ln_valid),
       .cred_ing_lim_valid  (cred_ing_lim_valid),
       .cred_ing_lim_hdr    (cred_ing_lim_hdr),
       .cred_ing_lim_data   (cred_ing_lim_data),

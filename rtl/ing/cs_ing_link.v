@@ -51,6 +51,7 @@ module cs_ing_link #(
     ing_ort_cl_tbl,
     ing_ort_cl_idx,
     ing_ort_cl_good,
+    ing_ort_ln_valid,
     cred_ing_lim_valid,
     cred_ing_lim_hdr,
     cred_ing_lim_data,
@@ -140,6 +141,7 @@ module cs_ing_link #(
   output wire [TBL_W-1:0] ing_ort_cl_tbl;
   output wire [IDX_W-1:0] ing_ort_cl_idx;
   output wire ing_ort_cl_good;
+  output wire ing_ort_ln_valid;
 
   input wire cred_ing_lim_valid;
   input wire [CS_NUM_CLS*CS_FC_HDR_W-1:0] cred_ing_lim_hdr;
@@ -450,6 +452,8 @@ module cs_ing_link #(
   // The tracker closes a voided hold without good by itself, so the good
   // flag leaves its register and does not wait for the void of this cycle.
   assign ing_ort_cl_good = cl_good_q;
+  // a link presented to the queues, taken or not
+  assign ing_ort_ln_valid = link_valid_q;
 
   // lookup issue, in fifo order, rewound when an answer says wait
   wire [PW-1:0] lk_entry = lk_ptr_q[PW-1:0];

@@ -28,6 +28,15 @@ module cs_ort #(
     ing_ort_cl_tbl,
     ing_ort_cl_idx,
     ing_ort_cl_good,
+    ing_ort_ln_valid,
+    ing_ort_ln_taken,
+    ing_ort_ln_cls,
+    ing_ort_ln_idx,
+    ing_ort_ln_hdr,
+    ing_ort_ln_bad,
+    ing_ort_ln_bad_idx,
+    xb_ort_commit_valid,
+    xb_ort_commit_idx,
     ort_stale_count,
     fo_ort_walk_en,
     fo_ort_walk_path,
@@ -86,6 +95,8 @@ module cs_ort #(
   localparam integer UP_LK = 3;
   localparam integer LK_SHARED = 2;
   localparam integer FO_CHK = CS_FO_CHK_N;
+  localparam integer NS = NUM_SLOTS + 3;
+  localparam integer DIW = CS_DESC_IDX_W;
 
   input wire clk;
   input wire rst_n;
@@ -122,6 +133,16 @@ module cs_ort #(
   input wire [NP*UPW-1:0] ing_ort_cl_idx;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [NP-1:0] ing_ort_cl_good;
+  // completion links of the upstream ingresses, and the commits that free them
+  input wire [CS_NUM_UP-1:0] ing_ort_ln_valid;
+  input wire [CS_NUM_UP-1:0] ing_ort_ln_taken;
+  input wire [CS_NUM_UP*CS_CLS_W-1:0] ing_ort_ln_cls;
+  input wire [CS_NUM_UP*DIW-1:0] ing_ort_ln_idx;
+  input wire [CS_NUM_UP*CHDR_W-1:0] ing_ort_ln_hdr;
+  input wire [CS_NUM_UP-1:0] ing_ort_ln_bad;
+  input wire [CS_NUM_UP*DIW-1:0] ing_ort_ln_bad_idx;
+  input wire [CS_NUM_UP*NS-1:0] xb_ort_commit_valid;
+  input wire [CS_NUM_UP*NS*DIW-1:0] xb_ort_commit_idx;
   // stale completions, per ingress
   output wire [NP*CS_ORT_STALE_CNT_W-1:0] ort_stale_count;
   // failover walk over one path of the upstream table
@@ -239,6 +260,9 @@ module cs_ort #(
   // holds of this ingress on the entry a lookup meets
   wire    [                NP-1:0] own_hold;
   wire    [                NP-1:0] own_pass;
+
+  // parts of the key still queued behind the other upstream ingress
+  wire    [         CS_NUM_UP-1:0] up_behind;
 
   // secondary locks in the upstream table, one per slot
   reg     [         NUM_SLOTS-1:0] sec_busy_q;
@@ -370,13 +394,14 @@ module cs_ort #(
     ds_grant  = {NUM_SLOTS{1'b0}};
     for (k = 0; k < 2; k = k + 1) begin
       if (own_hold[k]) begin
-        dec_grant[k] = lk_valid_p1[k] && up_hit[k] && own_pass[k] && !up_taken[k] && !dec_block[k];
-        dec_wait[k]  = lk_valid_p1[k] && !dec_grant[k];
+        dec_grant[k] = lk_valid_p1[k] && up_hit[k] && own_pass[k] && !up_taken[k] &&
+            !up_behind[k] && !dec_block[k];
+        dec_wait[k] = lk_valid_p1[k] && !dec_grant[k];
       end else begin
         dec_grant[k] = lk_valid_p1[k] && up_hit[k] && up_ok[k] && !up_locked[k] && !up_taken[k] &&
-            !dec_block[k];
-        dec_wait[k] = lk_valid_p1[k] && ((up_hit[k] && (up_locked[k] || up_taken[k])) ||
-            dec_block[k]);
+            !up_behind[k] && !dec_block[k];
+        dec_wait[k] = lk_valid_p1[k] && ((up_hit[k] && (up_locked[k] || up_taken[k] ||
+            up_behind[k])) || dec_block[k]);
       end
       dec_idx[k*UPW+:UPW] = up_idx[k*UPW+:UPW];
       up_grant[k] = dec_grant[k];
@@ -634,6 +659,39 @@ module cs_ort #(
       end
     end
   end
+
+  // Completions of one request that reach the tracker through both upstream
+  // ingresses leave in the order they were counted. A part waits while a
+  // part of its key counted on the other ingress has not left its egress.
+  wire [CS_NUM_UP-1:0] ln_cpl;
+
+  generate
+    for (g = 0; g < CS_NUM_UP; g = g + 1) begin : g_ln_cls
+      assign ln_cpl[g] = ing_ort_ln_cls[g*CS_CLS_W+:CS_CLS_W] == CS_CLS_CPL[CS_CLS_W-1:0];
+    end
+  endgenerate
+
+  cs_ort_ord #(
+      .ENTRIES(CS_DESC_UP_ENTRIES),
+      .IDX_W  (DIW),
+      .NCOMMIT(NS),
+      .KEY_W  (CS_KEY_W),
+      .HDR_W  (CHDR_W)
+  ) u_ord (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ord_link_valid  (ing_ort_ln_valid),
+      .ord_link_taken  (ing_ort_ln_taken),
+      .ord_link_cpl    (ln_cpl),
+      .ord_link_idx    (ing_ort_ln_idx),
+      .ord_link_hdr    (ing_ort_ln_hdr),
+      .ord_bad_valid   (ing_ort_ln_bad),
+      .ord_bad_idx     (ing_ort_ln_bad_idx),
+      .ord_commit_valid(xb_ort_commit_valid),
+      .ord_commit_idx  (xb_ort_commit_idx),
+      .ord_lk_key      (lk_key[0+:CS_NUM_UP*CS_KEY_W]),
+      .ord_lk_behind   (up_behind)
+  );
 
   // upstream table
   wire [2*CS_ORT_CNT_W-1:0] up_count;

@@ -6,4 +6,5 @@ rtl/ort/cs_ort_free.v
 rtl/ort/cs_ort_walk.v
 rtl/ort/cs_ort_quar.v
 rtl/ort/cs_ort_tbl.v
+rtl/ort/cs_ort_ord.v
 rtl/ort/cs_ort.v
