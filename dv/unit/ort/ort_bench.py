@@ -10,6 +10,8 @@ from unit.ort.ort_model import (
 PEND_DEPTH = 8
 UPW = 10
 DSW = 7
+DESC_W = 8
+CLS_CPL = 2
 
 
 def _pack(values, width):
@@ -58,6 +60,9 @@ class OrtBench:
         self.rsv_idx = [0] * self.ports
         self.voided = 0
         self.next_due = {}
+        # completion descriptors of each upstream ingress not yet committed,
+        # by descriptor index
+        self.queued = [{}, {}]
         self.freed_now = [0] * self.slots
 
     def table(self, port):
@@ -72,6 +77,9 @@ class OrtBench:
         self.d_cl = {}
         self.d_walk = None
         self.d_qk = {}
+        self.d_link = {}
+        self.d_bad = {}
+        self.d_commit = {}
 
     async def start(self, period=4, walk=None):
         dut = self.dut
@@ -119,6 +127,19 @@ class OrtBench:
         dut.fo_ort_cp_idx.value = walk.get("cp_idx", 0)
         dut.egr_ort_qk_valid.value = _pack([int(e in self.d_qk) for e in range(2)], 1)
         dut.egr_ort_qk_key.value = _pack([self.d_qk.get(e, 0) for e in range(2)], 26)
+        links = [self.d_link.get(p, (0, 0, 0)) for p in range(2)]
+        dut.ing_ort_ln_valid.value = _pack([int(p in self.d_link) for p in range(2)], 1)
+        dut.ing_ort_ln_taken.value = _pack([link[2] for link in links], 1)
+        dut.ing_ort_ln_cls.value = _pack([CLS_CPL] * 2, 2)
+        dut.ing_ort_ln_idx.value = _pack([link[0] for link in links], DESC_W)
+        dut.ing_ort_ln_hdr.value = _pack([link[1] for link in links], 96)
+        dut.ing_ort_ln_bad.value = _pack([int(p in self.d_bad) for p in range(2)], 1)
+        dut.ing_ort_ln_bad_idx.value = _pack([self.d_bad.get(p, 0) for p in range(2)], DESC_W)
+        lanes = self.slots + 3
+        dut.xb_ort_commit_valid.value = _pack(
+            [int((p, e) in self.d_commit) for p in range(2) for e in range(lanes)], 1)
+        dut.xb_ort_commit_idx.value = _pack(
+            [self.d_commit.get((p, e), 0) for p in range(2) for e in range(lanes)], DESC_W)
         dut.cont_ort_walk_en.value = walk.get("cont_en", 0)
         dut.cont_ort_walk_ready.value = walk.get("cont_ready", 0)
 
@@ -177,6 +198,34 @@ class OrtBench:
     def lookup(self, port, hdr, upalso=False):
         self.d_lk[port] = (hdr, int(upalso))
 
+    def link(self, port, idx, hdr, taken=True):
+        """Upstream ingress `port` presents a completion to its queues."""
+        self.d_link[port] = (idx, hdr, int(taken))
+
+    def leave(self, port, idx, lane=2, bad=False):
+        """A completion descriptor of upstream ingress `port` commits at egress
+        `lane`, or closes bad."""
+        if bad:
+            self.d_bad[port] = idx
+        else:
+            self.d_commit[(port, lane)] = idx
+
+    def _behind(self, port, key, links):
+        other = 1 - port
+        pending = links.get(other)
+        return key in self.queued[other].values() or (
+            pending is not None and cpl_fields(pending[1])["key"] == key)
+
+    def _apply_links(self, links, bad, commits):
+        for port in range(2):
+            for (source, _), idx in commits.items():
+                if source == port:
+                    self.queued[port].pop(idx, None)
+            if port in bad:
+                self.queued[port].pop(bad[port], None)
+            if port in links and links[port][2]:
+                self.queued[port][links[port][0]] = cpl_fields(links[port][1])["key"]
+
     def head_void(self, port):
         """The oldest hold of the port was voided by a bad close before it."""
         if not self.pend[port]:
@@ -203,6 +252,7 @@ class OrtBench:
         closes = self.d_cl
         lookups = self.d_lk
         commits = self.commits
+        links, bad, departs = self.d_link, self.d_bad, self.d_commit
         self.clear_drives()
         self.sample()
         # the second entry offered with a reservation is the next head
@@ -214,7 +264,8 @@ class OrtBench:
         pend_before = [len(p) for p in self.pend]
         for port, (good, _) in closes.items():
             self._model_close(port, good)
-        self._model_answers(pend_before)
+        self._model_answers(pend_before, links)
+        self._apply_links(links, bad, departs)
         self._check_counts()
         self._check_slot_counts()
         self._apply_commits(commits)
@@ -246,7 +297,7 @@ class OrtBench:
             self.up.close(item.secondary, item.cpl, good)
             self.drain_until[item.secondary.idx] = self.cycle + self.slots + 3
 
-    def _model_answers(self, pend_before):
+    def _model_answers(self, pend_before, links):
         dut = self.dut
         done = _unpack(int(dut.ort_ing_lk_done.value), 1, self.ports)
         hit = _unpack(int(dut.ort_ing_lk_hit.value), 1, self.ports)
@@ -272,9 +323,10 @@ class OrtBench:
             if port < 2 and found is not None:
                 conflict = found.idx in matched_up
                 matched_up.add(found.idx)
-            if forced or full or conflict:
+            behind = port < 2 and found is not None and self._behind(port, cpl["key"], links)
+            if forced or full or conflict or behind:
                 self.check(answer == "wait", f"port {port}: expected wait (forced {forced}, "
-                           f"full {full}, conflict {conflict}), got {answer}")
+                           f"full {full}, conflict {conflict}, behind {behind}), got {answer}")
                 self.real_wait[port] = [answer == "wait" and not forced,
                                         self.real_wait[port][0]]
                 self.answers.append((port, "wait"))

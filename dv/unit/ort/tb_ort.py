@@ -1003,3 +1003,62 @@ async def mark_meets_stale_last_part(dut):
             assert not await held(bench, key), "the late copy did not end the quarantine"
     await bench.check_state()
     finish(bench)
+
+
+async def expect_answer(bench, port, hdr, expect):
+    """One lookup and its answer, then the two cycles a wait holds back."""
+    bench.lookup(port, hdr)
+    await bench.tick()
+    await bench.tick()
+    answer = bench.last_answers[port]
+    assert answer == expect, f"port {port}: {answer}, expected {expect}"
+    if answer == "hit":
+        bench.close(port, True)
+    await bench.tick()
+    await bench.tick()
+
+
+@cocotb.test()
+async def split_parts_on_both_ingresses(dut):
+    """Parts of one read counted on one upstream ingress hold back the next
+    part on the other until each has left its egress or closed bad. A link
+    that waits for the queues holds it back as well, and another key passes."""
+    bench = OrtBench(dut)
+    await bench.start()
+    rid, tag = 0x0180, 0x044
+    read = mem_read(rid, tag, 64, addr=0x2000)
+    other = mem_read(rid, tag + 1, 16, addr=0x3000)
+    await commit_now(bench, UP0, read)
+    await commit_now(bench, UP0, other)
+    parts = completion_parts(read, 64)
+
+    # the first part, counted and queued on UP0
+    await expect_answer(bench, UP0, parts[0], "hit")
+    bench.link(UP0, 17, parts[0])
+    await bench.tick()
+    for _ in range(3):
+        await expect_answer(bench, UP1, parts[1], "wait")
+    await expect_answer(bench, UP1, completion_parts(other, 64)[0], "hit")
+    bench.leave(UP0, 17, lane=DS0)
+    await bench.tick()
+    await expect_answer(bench, UP1, parts[1], "hit")
+
+    # the second part waits for the queues on UP1, then closes bad there
+    for _ in range(3):
+        bench.link(UP1, 40, parts[1], taken=False)
+        await bench.tick()
+    bench.link(UP1, 40, parts[1])
+    bench.lookup(UP0, parts[2])
+    await bench.tick()
+    await bench.tick()
+    assert bench.last_answers[UP0] == "wait", "a part passed a link waiting for the queues"
+    await bench.tick()
+    await bench.tick()
+    await expect_answer(bench, UP0, parts[2], "wait")
+    bench.leave(UP1, 40, bad=True)
+    await bench.tick()
+    await expect_answer(bench, UP0, parts[2], "hit")
+    await expect_answer(bench, UP0, parts[3], "hit")
+    assert not bench.up.slots
+    await bench.check_state()
+    finish(bench)

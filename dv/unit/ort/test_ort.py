@@ -31,6 +31,7 @@ TESTS = [
     "row_check_failover_walk",
     "stale_part_of_live_key",
     "mark_meets_stale_last_part",
+    "split_parts_on_both_ingresses",
 ]
 
 
