@@ -257,6 +257,49 @@ bind cs_ort cs_ort_chk #(
     .cl_idx          (cl_idx)
 );
 
+module cs_ort_ord_chk #(
+    parameter integer ENTRIES = 256,
+    parameter integer IDX_W   = 8
+) (
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic [          1:0] ord_link_taken,
+    input logic [          1:0] ord_link_cpl,
+    input logic [  2*IDX_W-1:0] ord_link_idx,
+    input logic [2*ENTRIES-1:0] ord_marks
+);
+
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  genvar g;
+  generate
+    for (g = 0; g < 2; g = g + 1) begin : g_ing
+      // a descriptor entry is linked again only after its completion left,
+      // so no mark outlives its descriptor and holds a key back for ever
+      a_link_unmarked :
+      assert property (@(posedge clk) disable iff (!rst_n || !$sampled(reset_seen))
+          ord_link_taken[g] && ord_link_cpl[g] |-> !ord_marks[g*ENTRIES+ord_link_idx[g*IDX_W+:IDX_W]]);
+    end
+  endgenerate
+
+endmodule
+
+bind cs_ort_ord cs_ort_ord_chk #(
+    .ENTRIES(ENTRIES),
+    .IDX_W  (IDX_W)
+) u_cs_ort_ord_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .ord_link_taken(ord_link_taken),
+    .ord_link_cpl  (ord_link_cpl),
+    .ord_link_idx  (ord_link_idx),
+    .ord_marks     (ord_marks)
+);
+
 module cs_ort_tbl_lock_chk #(
     parameter integer ENTRIES = 128,
     parameter integer IDX_W = 7,

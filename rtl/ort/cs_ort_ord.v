@@ -31,6 +31,10 @@ module cs_ort_ord #(
   genvar g;
   genvar gd;
 
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
+  wire [2*ENTRIES-1:0] ord_marks;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   generate
     for (g = 0; g < 2; g = g + 1) begin : g_ing
       wire [HDR_W-1:0] hdr = ord_link_hdr[g*HDR_W+:HDR_W];
@@ -67,6 +71,8 @@ module cs_ort_ord #(
       always @(posedge clk) begin
         if (ord_link_taken[g] && ord_link_cpl[g]) key_q[ord_link_idx[g*IDX_W+:IDX_W]] <= link_key;
       end
+
+      assign ord_marks[g*ENTRIES+:ENTRIES] = mark_q;
 
       // the lookup of the other ingress compares against every mark
       for (gd = 0; gd < ENTRIES; gd = gd + 1) begin : g_cmp
