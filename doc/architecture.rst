@@ -157,7 +157,11 @@ when the TLP closes good, and the lock is released unchanged if it turns out
 bad. Updates in flight are forwarded to the next lookup. A completion with a
 status other than Successful Completion matches on the key alone, because it
 ends the request. Any other miss, or a byte count that does not match the
-remaining count, is a stale completion, dropped and logged.
+remaining count, is a stale completion, dropped and logged. Parts of one
+request that arrive on both upstream ports keep the order in which the
+tracker counted them: a lookup on one upstream ingress waits while a
+completion of its key from the other is queued and has not committed at its
+egress.
 
 Failover and containment
 ------------------------

@@ -401,7 +401,9 @@ egress rolled back. The run then goes on without it, FO_STS bits 15:8 count
 the event, and the TLPs still in that ingress are discarded. A completion
 discarded so is covered by the re-issue of its read, and no completion
 received on the dead path leaves for the requester after its read has been
-re-issued for those bytes.
+re-issued for those bytes. Every part of a read that the dead path received
+and did not discard reaches the requester before any part of that read
+received on the survivor.
 
 A read whose last completion has arrived is not re-issued. A re-issue that
 the survivor's egress had already taken when that completion passed the
@@ -497,6 +499,10 @@ synthesized completion                            exactly one passes, the other 
                                                   stale and counted
 split completions of one request                  in order, each seeing the update of the one
                                                   before, one per cycle on each ingress
+split completions of one request received on UP0  in the order the tracker counted them: a part
+and UP1                                           waits at the lookup while a part of its request
+                                                  counted on the other upstream port has not left
+                                                  toward the requester
 one received completion that fails its ECRC       dropped, and ECRC Check Failed is reported
 check and matches no outstanding request          with its header, not Unexpected Completion,
                                                   after the precedence of PCI Express Base

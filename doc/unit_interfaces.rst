@@ -470,6 +470,8 @@ ing_ort_cl_good    1      apply the update (else release the hold unchanged),
 ort_ing_cl_void    1      the oldest open hit of this ingress was voided by an
                           earlier bad close: drop its completion as stale and
                           close it without good
+ing_ort_ln_valid   1      a link is presented to the queues, taken or not
+                          (upstream ingresses only)
 =================  =====  =====================================================
 
 A lookup that neither hits nor waits marks the completion stale. Answers of one

@@ -660,7 +660,8 @@ np_request_rate    four slots keep 64 reads of 64 bytes open each while the host
                    reach the host
 =================  =======================================================================
 
-Failover (``top_failover``, ``top_failover_corners``, ``top_failover_cases``):
+Failover (``top_failover``, ``top_failover_corners``, ``top_failover_split``,
+``top_failover_cases``):
 
 =====================================  ===============================================================
 test                                   drives and checks
@@ -683,6 +684,11 @@ test                                   drives and checks
                                        cycles after DL-down, most of them around the write-off; each
                                        requester gets one completion, SC or CA, and each AtomicOp ran
                                        once (DR-5)
+``failover_split_completions_in_       DS0 and DS1 read 1,024 and 512 bytes with their links stopped
+order``                                for 400 cycles; the host sends posted writes and the first parts
+                                       of each answer on UP0 in 64-byte completions, UP0 dies, and the
+                                       re-issued reads are answered on UP1; each requester gets the
+                                       parts in address order with the Byte Count still owed
 ``failover_write_progress``            a 64-byte write, a read of it and a FetchAdd from DS0, with UP0
                                        dying 0 to 60 cycles after the write's last dword reached DS0
                                        (0 to 9 before the grant, 12 to 18 around the commit, 21 and 24

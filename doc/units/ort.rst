@@ -15,7 +15,8 @@ pending updates, the shared compare port of the slots and the stale counts.
 ``cs_ort_free`` selects the free entries that a region offers,
 ``cs_ort_walk`` scans the occupancy bitmap of a table for the walk ports, and
 both find the lowest set bit of a vector with ``cs_ort_lowest``.
-``cs_ort_quar`` keeps the quarantine state of the upstream entries.
+``cs_ort_quar`` keeps the quarantine state of the upstream entries, and
+``cs_ort_ord`` the completions that the two upstream ingresses have queued.
 
 Entries
 -------
@@ -201,6 +202,49 @@ of the lookup decision. The ingress sees ``ort_ing_cl_void`` with the oldest
 hold and drops that completion as stale. This happens when a part is malformed or overflows while later parts
 are already looked up. After an LCRC failure the later parts fail as well, and
 the replayed parts then meet the count of the last good part.
+
+Order across the upstream ingresses
+-----------------------------------
+
+The parts of one read can reach the tracker through both upstream ingresses,
+for example when the host sends the first parts on UP0, UP0 goes DL-down,
+and the rest arrives on UP1. Each part waits in the queue of its own ingress
+toward the requester, and the requester's egress serves the two queues in any
+order. The tracker therefore keeps its counting order to the egress: a
+lookup on one upstream ingress that meets a live entry answers wait while a
+completion with the same key from the other upstream ingress is queued and
+has not left.
+
+``cs_ort_ord`` keeps, for each upstream ingress and each entry of its
+descriptor store, a mark and the key of a completion linked there. The mark
+is set when the queues take the link and cleared when an egress commits the
+descriptor, sent or dropped, or when it closes bad. A link that the queues
+have not taken yet counts as marked, because the close that releases the
+entry's lock is presented in the same cycle as the link and the queues may
+refuse it for some cycles. The lookup key is compared with every mark of the
+other ingress in cycle 1, beside the table compare, so the decision needs no
+entry index.
+
+=====================  =====  ========  ==============================================
+signal                 dir    width     meaning
+=====================  =====  ========  ==============================================
+ing_ort_ln_valid       in     2         a link presented by UP0 and UP1, taken or
+                                        not
+ing_ort_ln_taken       in     2         the queues take it (``ing_voq_link_valid``)
+ing_ort_ln_cls         in     4         its class
+ing_ort_ln_idx         in     16        its descriptor entry
+ing_ort_ln_hdr         in     192       its first three header dwords
+ing_ort_ln_bad         in     2         a descriptor of the ingress closed bad
+ing_ort_ln_bad_idx     in     16        its entry
+xb_ort_commit_valid    in     2(N+3)    the commits of every egress, in the layout
+                                        of ``xb_voq_commit_valid`` for UP0 and UP1
+xb_ort_commit_idx      in     16(N+3)   their entries
+=====================  =====  ========  ==============================================
+
+A contained slot and a slot whose link is down drain their queues, and a
+drained completion commits with drop, so a wait for it always ends. A part
+that waits stops its ingress like any wait, until the parts ahead of it have
+been sent.
 
 Ingress protocol
 ----------------
@@ -437,6 +481,13 @@ selects the table.
 
 Limits
 ------
+
+The order across ingresses covers UP0 and UP1. A part of an upstream entry
+found through the shared port of the slots is not held against parts queued
+on the upstream ingresses, which can meet only when the ACS redirect settings
+change while a peer read is outstanding. A waiting part stops every TLP behind
+it on its ingress, for as long as the requester's egress takes to send the
+parts ahead of it.
 
 A directed move or failover that rewrites many entries to one path can leave
 that path's own allocation region short, as described above. Quarantined
