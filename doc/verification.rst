@@ -1178,7 +1178,7 @@ Tests in CI
 The test stage of that run held about 250 minutes of worker time: 16 and 26
 minutes for the two switch builds, 36 for the unit tests, 10 for the
 harness and reference switch runs and 164 for the top-level tests. To bring
-it to about 120, CI builds the four-slot simulator only and runs 64
+it to about 120, CI builds the four-slot simulator only and runs 65
 top-level tests on it:
 
 =============================  ================================================================
@@ -1192,7 +1192,8 @@ failover                       ``failover_reads_outstanding``,
                                ``failover_second_down_survivor_returns``,
                                ``failover_zero_credit_survivor``,
                                ``failover_reissue_last_credit``, ``failover_failback``,
-                               ``failover_directed_move``, ``failover_duplicate_after_ack``
+                               ``failover_directed_move``, ``failover_duplicate_after_ack``,
+                               ``failover_split_completions_in_order``
 containment and hot swap       ``containment_link_loss``, ``containment_malformed``,
                                ``containment_poisoned``, ``containment_uncorrectable``,
                                ``containment_software_link_down``,
