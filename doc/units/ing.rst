@@ -291,6 +291,9 @@ their locks have reached the tracker. The close of a hit is sent from the
 output stage in the cycle after the TLP leaves the link stage, with good set
 only for a forwarded TLP. In cut-through this is the TLP close, so a
 completion whose last part fails its LCRC releases the lock unchanged.
+The output stage also shows the tracker on ``ing_ort_ln_valid`` that a link
+is presented, taken or not, because the close of a store-and-forward hit is
+presented with its link and the queues may refuse that link for some cycles.
 
 A hit whose hold the tracker reports voided on ``ort_ing_cl_void`` (an
 earlier part of the same request closed bad after this one was looked up) is
