@@ -184,7 +184,7 @@ egr, upstream        ``UNIT=egr SYNTH_PARAMS=PORT=0``          107,006  22,418  
 ing                  ``UNIT=ing``                               48,151  10,638    7,203      -59        14     36   12.7     313
 sbuf                 ``UNIT=sbuf``                             382,761  13,113   50,725       26        74     23   99.0   1,509
 voq                  ``UNIT=voq``                              349,555  23,319   46,946        2        13     28  141.5   1,791
-ort                  ``UNIT=ort``                              846,537 111,795  114,201      109        50     39  304.6   2,192
+ort                  ``UNIT=ort``                              912,781 125,619  123,422      144        69     43  198.8   2,959
 cs_secded64_enc      ``UNIT=common UNIT_TOP=cs_secded64_enc``       92       0       17      719       499      6    0.3      62
 cs_secded64_dec      ``UNIT=common UNIT_TOP=cs_secded64_dec``      277       0       38      434       241     11    0.4      65
 ===================  ========================================  ======= =======  =======  =======  ========  =====  =====  ======
@@ -228,7 +228,7 @@ sbuf       ``u_alloc.home_q`` to ``u_alloc.free_map_q``                         
 egr        ``ort_egr_rsv_avail`` to ``u_arb.pend_again_q``                       52     31
 dll        ``ing_dll_ready`` to ``u_rxbuf.rxb_win_q``                            70     24
 egr (up)   ``xb_egr_cand`` to ``u_arb.data_room_chg_q``                         109     28
-ort        ``sh_key_p1`` to ``g_pend[9].key_q``                                 109     39
+ort        ``lk_hdr_p1`` to ``g_pend[2].sec_q``                                 144     43
 credit     ``dll_cred_dl_active`` to ``g_port[3].u_link.data_avail_q``          179     23
 =========  ================================================================  ======  =====
 
