@@ -150,6 +150,41 @@ Targets not met
        (doc/synthesis.rst, Unit timing). It met the clock in earlier runs,
        and the later changes to the ingress moved its synthesis.
 
+Failing tests
+-------------
+
+Each test below fails on the current RTL and is listed in ``KNOWN_FAILING``.
+The cycles are those of the team simulator with the test's own seed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - test
+     - failure and reason
+   * - ``ack_latency_after_write_bursts_up0``, ``ack_latency_after_write_bursts_ds1``
+     - The last write of a burst is acknowledged only when the next burst
+       arrives, 326 cycles later on UP0 (sequence 503, cycle 22655) and 330
+       on slot 1 (sequence 138, cycle 23301), and a write followed by another
+       waits for the timer of the later one (30 cycles on UP0 against a
+       limit of 144 symbol times). In a cycle in which an ACK or NAK leaves,
+       the receiver clears its pending ACK and timer and drops the ACK of a
+       TLP whose check ends in that cycle.
+   * - ``nak_after_cut_short_tlp_up0``, ``nak_after_cut_short_tlp_ds1``
+     - No NAK is sent for a TLP cut short 20 cycles after a good write on
+       UP0 (sequence 479, cycle 26735) and 24 cycles after it on slot 1
+       (sequence 97, cycle 28221). The NAK is lost in the same way as the
+       ACK above, and NAK_SCHEDULED stays set, so no later TLP schedules it
+       and the partner waits for its replay timer.
+   * - ``ack_latency_under_full_size_transmit_mps256``,
+       ``ack_latency_under_full_size_transmit_mps512``
+     - While slot 1 sends full-size TLPs back to back, its ACKs leave 41 and
+       42 cycles after the TLP (limit 203 symbol times at 256 bytes, 182 at
+       512 bytes). At 512 bytes UP0's ACKs leave up to 38 cycles after the
+       TLP (limit 182). The ACK timer runs to the limit less the pipeline
+       cycles and leaves nothing for the wait of the DLLP behind a TLP of
+       the Max Payload Size.
+
 Registered boundaries
 ---------------------
 

@@ -133,7 +133,14 @@ assert not unknown, f"not a top-level test: {sorted(unknown)}"
 
 # tests that fail on the current RTL stay in the suite as expected failures,
 # by name or by (build, name); doc/known_issues.rst gives the reasons
-KNOWN_FAILING = {}
+KNOWN_FAILING = {
+    "ack_latency_after_write_bursts_up0": "an ACK that leaves as a TLP's check ends drops that TLP's ACK",
+    "ack_latency_after_write_bursts_ds1": "an ACK that leaves as a TLP's check ends drops that TLP's ACK",
+    "nak_after_cut_short_tlp_up0": "a NAK scheduled as an ACK leaves is lost and never sent",
+    "nak_after_cut_short_tlp_ds1": "a NAK scheduled as an ACK leaves is lost and never sent",
+    "ack_latency_under_full_size_transmit_mps256": "the ACK timer leaves no time for the wait behind a full TLP",
+    "ack_latency_under_full_size_transmit_mps512": "the ACK timer leaves no time for the wait behind a full TLP",
+}
 
 
 def expand(path):
