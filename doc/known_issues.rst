@@ -184,6 +184,13 @@ The cycles are those of the team simulator with the test's own seed.
        TLP (limit 182). The ACK timer runs to the limit less the pipeline
        cycles and leaves nothing for the wait of the DLLP behind a TLP of
        the Max Payload Size.
+   * - ``completer_abort_leaves_requester_live``
+     - Slot 0 is contained 17 cycles after slot 1 (SLOT_STS 00000081,
+       cycle 20027), so its four reads of the contained slot 1 are never
+       answered. The switch's own Completer Abort to slot 0's request is
+       logged in slot 0's bridge as an unmasked uncorrectable error, and the
+       uncorrectable trigger takes it, while it takes no Unsupported Request
+       or ACS Violation that the switch answers.
 
 Registered boundaries
 ---------------------

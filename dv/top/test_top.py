@@ -140,6 +140,7 @@ KNOWN_FAILING = {
     "nak_after_cut_short_tlp_ds1": "a NAK scheduled as an ACK leaves is lost and never sent",
     "ack_latency_under_full_size_transmit_mps256": "the ACK timer leaves no time for the wait behind a full TLP",
     "ack_latency_under_full_size_transmit_mps512": "the ACK timer leaves no time for the wait behind a full TLP",
+    "completer_abort_leaves_requester_live": "a Completer Abort answered to a slot's request contains the slot",
 }
 
 
