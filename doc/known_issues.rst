@@ -178,8 +178,8 @@ The cycles are those of the team simulator with the test's own seed.
        and the partner waits for its replay timer.
    * - ``ack_latency_under_full_size_transmit_mps256``,
        ``ack_latency_under_full_size_transmit_mps512``
-     - While slot 1 sends full-size TLPs back to back, its ACKs leave 41 and
-       42 cycles after the TLP (limit 203 symbol times at 256 bytes, 182 at
+     - While the switch sends full-size TLPs back to back to slot 1, its
+       ACKs on that slot leave 41 and 42 cycles after the TLP (limit 203 symbol times at 256 bytes, 182 at
        512 bytes). At 512 bytes UP0's ACKs leave up to 38 cycles after the
        TLP (limit 182). The ACK timer runs to the limit less the pipeline
        cycles and leaves nothing for the wait of the DLLP behind a TLP of
@@ -191,6 +191,17 @@ The cycles are those of the team simulator with the test's own seed.
        logged in slot 0's bridge as an unmasked uncorrectable error, and the
        uncorrectable trigger takes it, while it takes no Unsupported Request
        or ACS Violation that the switch answers.
+   * - ``locked_read_answered_with_locked_completion``
+     - A slot's one-dword MRdLk to host memory is answered with Unsupported
+       Request from the slot's bridge (0200h) as a Cpl (type 01010b, cycle
+       14561) where a locked read takes a CplLk (01011b). The ingress uses
+       the Cpl type for every completion it synthesizes.
+   * - ``slot_error_message_serr_gating``
+     - A slot's ERR_NONFATAL is forwarded upstream under every combination
+       of SERR# Enable in the Bridge Control of the slot's bridge and of
+       the upstream bridge, and Received System Error is never set. The
+       ingress routes a message to the root complex from a slot straight
+       upstream, past the gated forwarding of the error unit.
 
 Registered boundaries
 ---------------------

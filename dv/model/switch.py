@@ -5,7 +5,7 @@ from model.config import (ACS_CR, ACS_RR, ACS_SV, ACS_TB, SwitchConfig, TRIG_LIN
                           UNC_UNEXPECTED_CPL, UNC_UNSUPPORTED, cfg_payload)
 from model.tlp import (CLASS_NAMES, CLS_CPL, CLS_NP, CLS_P, CPL_CA, CPL_SC, CPL_UR,
                        MRT_BCAST, MRT_GATHER, MRT_ID, MRT_TO_RC, MSG_PME_TO_ACK, INTX_CODES,
-                       STATUS_NAMES, TYPE_CAS,
+                       STATUS_NAMES, TYPE_CAS, TYPE_CPL, TYPE_CPL_LK, TYPE_MEM_LK,
                        Tlp, bdf_text, convert_type1)
 
 UP_PORTS = ("UP0", "UP1")
@@ -664,6 +664,8 @@ class SwitchModel:
         acs = bridge.acs
         if not bridge.bus_master:
             return self._unroutable(port, cycle, tlp, "Bus Master Enable is clear")
+        if tlp.type == TYPE_MEM_LK:
+            return self._unroutable(port, cycle, tlp, "locked request from a slot")
         if acs & ACS_SV and tlp.cls != CLS_CPL and not bridge.bus_in_range(tlp.requester_id >> 8):
             return self._acs_violation(port, cycle, tlp, "source validation")
         if acs & ACS_TB and (tlp.dw[0] >> 10 & 3):
@@ -1187,6 +1189,11 @@ class SwitchModel:
             self.violation(cycle, port, f"{tlp.describe()} for {record.tlp.describe()}, expected {wanted}")
         if tlp.status != CPL_SC and tlp.has_data:
             self.violation(cycle, port, f"{tlp.describe()} carries data")
+        # a locked read is completed with CplLk or CplDLk, every other request with Cpl or CplD
+        kind = TYPE_CPL_LK if record.tlp.type == TYPE_MEM_LK else TYPE_CPL
+        if tlp.type != kind:
+            self.violation(cycle, port, f"{tlp.describe()} of type {tlp.type:05b}b for {record.tlp.describe()}, "
+                                        f"expected {kind:05b}b")
         for other in waiting:
             other.state = "sent"
         entry = record.entry

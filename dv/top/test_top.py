@@ -141,6 +141,8 @@ KNOWN_FAILING = {
     "ack_latency_under_full_size_transmit_mps256": "the ACK timer leaves no time for the wait behind a full TLP",
     "ack_latency_under_full_size_transmit_mps512": "the ACK timer leaves no time for the wait behind a full TLP",
     "completer_abort_leaves_requester_live": "a Completer Abort answered to a slot's request contains the slot",
+    "locked_read_answered_with_locked_completion": "the UR answer to a slot's MRdLk is a Cpl, not a CplLk",
+    "slot_error_message_serr_gating": "a slot's error message goes upstream whatever the SERR# Enable bits",
 }
 
 
