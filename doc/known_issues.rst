@@ -202,6 +202,13 @@ The cycles are those of the team simulator with the test's own seed.
        the upstream bridge, and Received System Error is never set. The
        ingress routes a message to the root complex from a slot straight
        upstream, past the gated forwarding of the error unit.
+   * - ``hot_reset_tracked_read_tag_reused``
+     - ``a_hit_keyed`` of the upstream tracker table fails at 99,682 ns
+       (cycle 39,873), when a completion of the read that reuses slot 0's
+       tag 9 after the hot reset is looked up. The read of that tag which
+       was partly answered at the hot reset keeps its entry, because the
+       rest of its answer arrives after the bus numbers were cleared and is
+       dropped. The lookup ORs the indices of both live entries with the key.
 
 Registered boundaries
 ---------------------
