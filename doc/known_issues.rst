@@ -209,6 +209,13 @@ The cycles are those of the team simulator with the test's own seed.
        was partly answered at the hot reset keeps its entry, because the
        rest of its answer arrives after the bus numbers were cleared and is
        dropped. The lookup ORs the indices of both live entries with the key.
+   * - ``failover_late_answers_beside_reissues``
+     - ``a_path0_count`` of the upstream tracker table fails at 63,910 ns
+       (cycle 25,564), 135 cycles after UP0 went DL-down with 60 reads
+       tracked, while the host answers them on UP1 beside their re-issues.
+       The count update takes the retire of an entry by its last completion
+       and the rewrite of the same entry's path in one cycle, so the old
+       path loses two and the new path gains one for an entry that is gone.
 
 Registered boundaries
 ---------------------

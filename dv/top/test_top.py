@@ -144,6 +144,7 @@ KNOWN_FAILING = {
     "locked_read_answered_with_locked_completion": "the UR answer to a slot's MRdLk is a Cpl, not a CplLk",
     "slot_error_message_serr_gating": "a slot's error message goes upstream whatever the SERR# Enable bits",
     "hot_reset_tracked_read_tag_reused": "a stale upstream entry kept over a hot reset shares its key with a new one",
+    "failover_late_answers_beside_reissues": "a retire and a path rewrite of one entry in a cycle miscount the paths",
 }
 
 
