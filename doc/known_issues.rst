@@ -216,6 +216,14 @@ The cycles are those of the team simulator with the test's own seed.
        The count update takes the retire of an entry by its last completion
        and the rewrite of the same entry's path in one cycle, so the old
        path loses two and the new path gains one for an entry that is gone.
+   * - ``failover_split_completion_order_512``,
+       ``failover_split_completion_order_1024``
+     - The parts of one read that wait for slot 1 at the ingress of UP0 and
+       at that of UP1 reach the slot interleaved (Byte Counts 512, 448, 192,
+       384 and so on, and 1024, 960, 448, 896 and so on, from cycle 20,794),
+       so the slot receives a Byte Count of 192 while 384 bytes remain. The
+       slot's egress takes the two queues in any order once the tracker has
+       counted both, and does not keep the order of the tracker updates.
 
 Registered boundaries
 ---------------------

@@ -145,6 +145,8 @@ KNOWN_FAILING = {
     "slot_error_message_serr_gating": "a slot's error message goes upstream whatever the SERR# Enable bits",
     "hot_reset_tracked_read_tag_reused": "a stale upstream entry kept over a hot reset shares its key with a new one",
     "failover_late_answers_beside_reissues": "a retire and a path rewrite of one entry in a cycle miscount the paths",
+    "failover_split_completion_order_512": "parts of one read queued at both upstream ingresses leave interleaved",
+    "failover_split_completion_order_1024": "parts of one read queued at both upstream ingresses leave interleaved",
 }
 
 

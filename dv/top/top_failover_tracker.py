@@ -3,9 +3,9 @@ import os
 import cocotb
 from cocotb.triggers import RisingEdge
 
-from model.tlp import Tlp, make_completion, make_mem_read
+from model.tlp import Tlp, make_completion, make_mem_read, make_mem_write
 from top.env import figure
-from top.scenario import REFERENCE, bring_up
+from top.scenario import REFERENCE, bar_address, bring_up
 from top.top_completion_drops import credit_view
 from top.top_failover import VSEC_FO_STS, kill
 from top.traffic import HostRegions
@@ -158,3 +158,128 @@ async def failover_late_answers_beside_reissues(dut):
     regions.report()
     problems += env.finish()
     assert not problems, f"{name}: {len(problems)} problems\n  " + "\n  ".join(problems[:20])
+
+
+def parts_of(request, memory, base, size=64):
+    """The answer to a read in parts of `size` bytes, each with the
+    remaining Byte Count and its Lower Address."""
+    parts = []
+    address = request.address
+    remaining = request.request_byte_count()
+    while remaining:
+        length = min(size, remaining)
+        payload = bytes(memory[address - base:address - base + length])
+        parts.append(make_completion(request, 0x0000, payload=payload, byte_count=remaining,
+                                     lower_address=address & 0x7F).raw)
+        address += length
+        remaining -= length
+    return parts
+
+
+class PathCompletions:
+    """Good completions of one key that the switch received on each port."""
+
+    def __init__(self, env, key):
+        self.key = key
+        self.received = {"UP0": 0, "UP1": 0}
+        env.sink.targets.append(self)
+
+    def tlp(self, cycle, port, direction, data, seq=None, status="good"):
+        if direction == "rx" and status == "good" and port in self.received and data[0] & 0xBF == 0x0A:
+            if Tlp(data).key == self.key:
+                self.received[port] += 1
+
+
+async def split_completion_order(dut, name, size, cut):
+    env = await bring_up(dut, name, modules=[0, 1, 2, 3])
+    rng = env.rng
+    slot, tag = 1, 5
+    regions = HostRegions(env)
+    base = regions.take("split_read", 4096)
+    memory = regions.regions["split_read"][1]
+    memory[0:4096] = rng.randbytes(4096)
+    requester = int(env.endpoints[slot][0].pcie_id)
+    host = HostReads(env, [requester])
+    paths = PathCompletions(env, (requester, tag))
+    window = bar_address(env, slot)
+    await env.drain(limit=20000)
+
+    env.partners[f"DS{slot}"].send(make_mem_read(base, size // 4, requester, tag).raw)
+    await env.wait_for(lambda: host.reads, 2000, "the read at the host")
+    request = host.reads[0][2]
+    env.block(f"DS{slot}")
+    blocked_at = env.cycle
+    for index in range(rng.randint(5, 10)):
+        env.partners["UP0"].send(make_mem_write(window + 0x1000 + 64 * index, rng.randbytes(64), 0).raw)
+    parts = parts_of(request, memory, base)
+    state = {"count": 0}
+
+    def die_after_cut(packet):
+        if packet.is_tlp and packet.dwords[1] >> 24 & 0xBF == 0x0A:
+            state["count"] += 1
+            if state["count"] == cut:
+                env.kill("UP0")
+        return [packet]
+
+    env.macs["UP0"].rx_faults.hook = die_after_cut
+    for body in parts:
+        env.partners["UP0"].send(body)
+    await env.wait_for(lambda: not env.macs["UP0"].link_up, 2000, "UP0 DL-down")
+    await env.cycles(2)
+    env.partners["UP0"].upper.clear()
+    env.macs["UP0"].rx_faults.hook = None
+    taken = paths.received["UP0"]
+    for body in parts[taken:]:
+        env.partners["UP1"].send(body)
+
+    # a read asked again for the missing bytes is answered on UP1 as well
+    seen = 1
+    while env.cycle < blocked_at + 400:
+        while seen < len(host.reads):
+            for body in parts_of(host.reads[seen][2], memory, base):
+                env.partners["UP1"].send(body)
+            seen += 1
+        await env.cycles(1)
+    env.block(f"DS{slot}", False)
+    for _ in range(3000):
+        while seen < len(host.reads):
+            for body in parts_of(host.reads[seen][2], memory, base):
+                env.partners["UP1"].send(body)
+            seen += 1
+        await env.cycles(1)
+    await env.drain(limit=20000)
+
+    got = host.completions.get((requester, tag), [])
+    counts = [completion.byte_count for completion in got]
+    remaining = size
+    problems = []
+    for completion in got:
+        if completion.byte_count != remaining:
+            problems.append(f"Byte Count {completion.byte_count} while {remaining} bytes remain "
+                            f"(part {counts.index(completion.byte_count)} of {counts})")
+            break
+        remaining -= len(completion.payload)
+    data = b"".join(completion.payload for completion in got)
+    if not problems and (remaining or data != bytes(memory[0:size])):
+        problems.append(f"the slot received Byte Counts {counts}, {len(data)} bytes"
+                        f"{'' if data == bytes(memory[0:len(data)]) else ' with other data'}")
+    figure(name, f"cut={cut} taken_on_up0={taken} reissued={seen - 1} counts={counts}")
+    host.release()
+    regions.report()
+    problems += env.finish()
+    assert not problems, f"{name}: " + "; ".join(problems)
+
+
+@cocotb.test(skip=REFERENCE)
+async def failover_split_completion_order_512(dut):
+    """A 512-byte read of slot 1 is answered in 64-byte parts on UP0 behind
+    posted writes, while slot 1's transmitter is held for 400 cycles. UP0
+    goes DL-down after six parts, and the host sends the rest on UP1. The
+    slot receives the parts in order, each with the remaining Byte Count."""
+    await split_completion_order(dut, "failover_split_completion_order_512", 512, 6)
+
+
+@cocotb.test(skip=REFERENCE)
+async def failover_split_completion_order_1024(dut):
+    """The same with a read of 1,024 bytes and DL-down after ten parts."""
+    await split_completion_order(dut, "failover_split_completion_order_1024", 1024, 10)
