@@ -804,6 +804,86 @@ test                                   drives and checks
                                        under DMA on every slot
 =====================================  =====================================================
 
+ACK and NAK latency (``top_ack_latency``). Every test holds ``tx_ready``
+high and measures from the cycle of a TLP's last dword on the receive stream
+to the first later ACK or NAK that answers it, against the Ack latency limit
+of the port's width and Max Payload Size (doc/interface.rst, Link errors):
+
+=================================================  ==================================================
+test                                               drives and checks
+=================================================  ==================================================
+``ack_latency_after_write_bursts_up0``, ``_ds1``   bursts of n one-dword writes g cycles apart, each
+                                                   followed by 300 idle cycles, for g = 2 to 6 and
+                                                   n = 1 to 16, at 128 bytes; every TLP is
+                                                   acknowledged within the limit
+``nak_after_cut_short_tlp_up0``, ``_ds1``          a good one-dword write, then d cycles later one
+                                                   cut short (EDB, a wrong LCRC and ``rx_err`` in
+                                                   its last beat), for d = 0 to 47; a NAK within
+                                                   the limit for every d
+``ack_latency_under_full_size_transmit_mps256``,   the switch sends TLPs of the Max Payload Size
+``_mps512``                                        back to back to slot 1 and then on UP0, while
+                                                   the partner sends short writes at 37 to 112
+                                                   cycle intervals; every ACK within the limit
+=================================================  ==================================================
+
+Completions dropped, tracker keys and failover order (``top_completion_drops``,
+``top_tracker_keys``, ``top_failover_tracker``). The host's side of these
+tests is written by hand, so the completions' sizes and timing are exact:
+
+===========================================  ========================================================
+test                                         drives and checks
+===========================================  ========================================================
+``duplicate_completions_dropped``            24 rounds of four 512-byte reads of slot 0, answered on
+                                             UP0 in parts of 64 to 256 bytes at MPS 256 with a copy
+                                             of nine parts in ten one to five cycles later; every
+                                             read completes once, STALE_CNT and the model count
+                                             every copy, the tags are used again, and every credit
+                                             the partners see is back at its idle value
+``completions_behind_bad_lcrc_dropped``      eight rounds of the same reads answered in back-to-back
+                                             64-byte parts, one of them with a bad LCRC, so the
+                                             parts behind it are dropped as out of sequence until
+                                             the replay; the reads and credits as above
+``hot_reset_tracked_read_tag_reused``        slot 0's read with tag 9 is partly answered when the
+                                             host holds a hot reset on UP1 for 12 cycles, and its
+                                             remaining parts arrive after the bus numbers were
+                                             cleared; after the host numbers the buses again, eight
+                                             rounds of 0 to 7 other reads and a read with tag 9
+                                             must complete with the right Byte Counts and data
+``failover_late_answers_beside_reissues``    60 reads of the slots outstanding on UP0 at DL-down;
+                                             the host answers them on UP1 and answers each re-issue
+                                             one to eight cycles after it arrives; one completion
+                                             per read, FO_STS without DEAD or UNANSWERED, UP1's
+                                             credits back at idle, and every slot reads again
+``failover_split_completion_order_512``,     a read of 512 or 1,024 bytes of slot 1 answered on UP0
+``_1024``                                    in 64-byte parts behind 5 to 10 posted writes while
+                                             slot 1's ``tx_ready`` is low for 400 cycles; UP0 goes
+                                             DL-down after 6 or 10 parts and the rest come on UP1;
+                                             every part's Byte Count is the remaining count
+===========================================  ========================================================
+
+Requests of a slot that the switch answers (``top_contain_requester``,
+``top_slot_errors``):
+
+================================================  =====================================================
+test                                              drives and checks
+================================================  =====================================================
+``completer_abort_leaves_requester_live``         slot 0 has three reads held by slot 1, slot 1 chooses
+                                                  Completer Abort and is contained by a malformed
+                                                  write, then slot 0 reads slot 1 again; all four
+                                                  reads end with Completer Abort and slot 0 stays
+                                                  live
+``locked_read_answered_with_locked_completion``   a one-dword MRdLk of slot 0 to host memory is
+                                                  answered with a CplLk of status Unsupported Request
+                                                  from slot 0's bridge (PCI Express Base
+                                                  Specification, Revision 4.0, section 2.2.9)
+``slot_error_message_serr_gating``                ERR_NONFATAL of slot 1 under the four combinations
+                                                  of SERR# Enable in the Bridge Control of bridge 2
+                                                  and of the upstream bridge: forwarded only when
+                                                  both are set, Received System Error set in bridge 2
+                                                  every time and in the upstream bridge when bridge 2
+                                                  has SERR# Enable
+================================================  =====================================================
+
 Every test starts from random initial state (``+verilator+rand+reset+2``),
 runs on fixed seeds with assertions on and with the bound checkers of
 ``dv/checkers``, and ends by comparing host memory with the model and
@@ -1178,7 +1258,7 @@ Tests in CI
 The test stage of that run held about 250 minutes of worker time: 16 and 26
 minutes for the two switch builds, 36 for the unit tests, 10 for the
 harness and reference switch runs and 164 for the top-level tests. To bring
-it to about 120, CI builds the four-slot simulator only and runs 65
+it to about 120, CI builds the four-slot simulator only and runs 75
 top-level tests on it:
 
 =============================  ================================================================
@@ -1193,13 +1273,19 @@ failover                       ``failover_reads_outstanding``,
                                ``failover_zero_credit_survivor``,
                                ``failover_reissue_last_credit``, ``failover_failback``,
                                ``failover_directed_move``, ``failover_duplicate_after_ack``,
-                               ``failover_split_completions_in_order``
+                               ``failover_split_completions_in_order``,
+                               ``failover_late_answers_beside_reissues``,
+                               ``failover_split_completion_order_512``
 containment and hot swap       ``containment_link_loss``, ``containment_malformed``,
                                ``containment_poisoned``, ``containment_uncorrectable``,
                                ``containment_software_link_down``,
                                ``containment_default_triggers``, ``containment_throughput``,
-                               ``hot_swap_under_traffic``, ``contained_uncorrectable_request``
-link errors                    ``link_errors_acceptance``, ``link_errors_tlp_flips_exact``
+                               ``hot_swap_under_traffic``, ``contained_uncorrectable_request``,
+                               ``completer_abort_leaves_requester_live``
+link errors                    ``link_errors_acceptance``, ``link_errors_tlp_flips_exact``,
+                               ``ack_latency_after_write_bursts_up0``,
+                               ``nak_after_cut_short_tlp_ds1``,
+                               ``ack_latency_under_full_size_transmit_mps256``
 SECDED, parity and ECRC        ``sram_single_bit``, ``sram_double_bit``,
                                ``descriptor_single_bit``, ``descriptor_double_bit``,
                                ``cell_parity_poisons``, ``ecrc_failure_at_ingress``
@@ -1209,11 +1295,14 @@ switching and performance      ``main_path``, ``idle_latency``, ``upstream_busy`
                                ``dma_read_throughput``, ``np_request_rate``,
                                ``short_writes_start_rate``, ``short_writes_one_payload_credit``,
                                ``broadcast_burst_under_traffic``, ``cut_through_bad_tlp``,
-                               ``acs_redirect``, ``type1_conversion``
+                               ``acs_redirect``, ``type1_conversion``,
+                               ``duplicate_completions_dropped``
 credits and ordering           ``ordering_backpressure``, ``credits_zero_then_bursts``,
                                ``one_posted_credit``, ``credit_allowance``
 configuration and resets       ``config_register_map``, ``core_reset_mid_traffic``,
-                               ``hot_reset_from_host``
+                               ``hot_reset_from_host``, ``hot_reset_tracked_read_tag_reused``,
+                               ``locked_read_answered_with_locked_completion``,
+                               ``slot_error_message_serr_gating``
 =============================  ================================================================
 
 These hold the acceptance test of every use case, every test behind a figure

@@ -75,7 +75,9 @@ LONG_ONLY_FURTHER = {
     "max_payload_sizes", "cut_through_per_port", "cut_through_widths", "acs_source_validation",
     "mixed_dma", "reset_under_traffic", "failover_under_dma", "containment_on_link_loss",
     "broadcast_under_posted", "cut_through_errors", "failover_survivor_without_credits", "slot_reinsert",
-    "redirected_peer_reads",
+    "redirected_peer_reads", "ack_latency_after_write_bursts_ds1", "nak_after_cut_short_tlp_up0",
+    "ack_latency_under_full_size_transmit_mps512", "failover_split_completion_order_1024",
+    "completions_behind_bad_lcrc_dropped",
 }
 # on Verilator the full build's simulator takes about 26 minutes of one core
 # to build, more than CI can spend on two cores, so there it is built and
