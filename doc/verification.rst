@@ -849,6 +849,12 @@ test                                         drives and checks
                                              cleared; after the host numbers the buses again, eight
                                              rounds of 0 to 7 other reads and a read with tag 9
                                              must complete with the right Byte Counts and data
+``redirected_peer_reads_across_failover``    ACS P2P Request and Completion Redirect in every
+                                             downstream bridge; slot 0 keeps 48 to 96 reads of 128
+                                             to 1,024 bytes outstanding to slot 1, which the host
+                                             turns back down with slot 1's completions, and UP0 goes
+                                             DL-down after 1,500 to 3,000 cycles; every one of 600
+                                             reads is answered whole, with the right Byte Counts
 ``failover_late_answers_beside_reissues``    60 reads of the slots outstanding on UP0 at DL-down;
                                              the host answers them on UP1 and answers each re-issue
                                              one to eight cycles after it arrives; one completion

@@ -77,7 +77,7 @@ LONG_ONLY_FURTHER = {
     "broadcast_under_posted", "cut_through_errors", "failover_survivor_without_credits", "slot_reinsert",
     "redirected_peer_reads", "ack_latency_after_write_bursts_ds1", "nak_after_cut_short_tlp_up0",
     "ack_latency_under_full_size_transmit_mps512", "failover_split_completion_order_1024",
-    "completions_behind_bad_lcrc_dropped",
+    "completions_behind_bad_lcrc_dropped", "redirected_peer_reads_across_failover",
 }
 # on Verilator the full build's simulator takes about 26 minutes of one core
 # to build, more than CI can spend on two cores, so there it is built and
@@ -149,6 +149,7 @@ KNOWN_FAILING = {
     "failover_late_answers_beside_reissues": "a retire and a path rewrite of one entry in a cycle miscount the paths",
     "failover_split_completion_order_512": "parts of one read queued at both upstream ingresses leave interleaved",
     "failover_split_completion_order_1024": "parts of one read queued at both upstream ingresses leave interleaved",
+    "redirected_peer_reads_across_failover": "a slot's table accepts a reflected re-issue whose key is still live",
 }
 
 

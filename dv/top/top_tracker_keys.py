@@ -1,9 +1,12 @@
 import cocotb
 from cocotb.triggers import RisingEdge, with_timeout
 
+from model.config import ACS_CONTROL, ACS_CR, ACS_RR
 from model.tlp import Tlp, make_mem_read
+from top.env import figure
 from top.scenario import REFERENCE, bring_up, enumerate_and_enable
 from top.top_completion_drops import HeldReads, check_answers, split_answer
+from top.top_failover import kill
 from top.traffic import HostRegions
 
 REUSED_TAG = 9
@@ -11,6 +14,8 @@ EARLIER_TAGS = (1, 2, 3, 4, 5, 6)
 HOT_RESET_CYCLES = 12
 ANSWERED_PARTS = 5
 REUSE_ROUNDS = 8
+PEER_READS = 600
+PEER_WAIT = 30000
 
 
 def forget_requests(env):
@@ -107,3 +112,87 @@ async def hot_reset_tracked_read_tag_reused(dut):
     regions.report()
     problems += env.finish()
     assert not problems, f"{name}: " + "; ".join(problems)
+
+
+@cocotb.test(skip=REFERENCE)
+async def redirected_peer_reads_across_failover(dut):
+    """ACS P2P Request and Completion Redirect in every downstream bridge.
+    Slot 0 keeps 48 to 96 reads of 128 to 1,024 bytes outstanding to slot
+    1's window, which the host turns back down, with slot 1's redirected
+    completions. UP0 goes DL-down after 1,500 to 3,000 cycles, so the
+    re-issued reads reach slot 1 again while the first copies are live in
+    slot 1's table. Every read is answered whole, once."""
+    name = "redirected_peer_reads_across_failover"
+    env = await bring_up(dut, name, modules=[0, 1, 2, 3])
+    for slot in env.endpoints:
+        await with_timeout(env.rc.config_write_dword(env.rc_dsp_id(slot), ACS_CONTROL, (ACS_RR | ACS_CR) << 16),
+                           50, "us")
+    source, target = 0, 1
+    window = env.rc.find_device(env.endpoints[target][0].pcie_id).bar_window[0].get_absolute_address(0)
+    requester = int(env.endpoints[source][0].pcie_id)
+
+    def turned_back(body):
+        if body[0] & 0xDF == 0x00:
+            return Tlp(body).requester_id == requester
+        return body[0] & 0xBF == 0x0A and int.from_bytes(body[8:10], "big") == requester
+
+    env.host_port.reflect = turned_back
+    received = {}
+
+    def take(partner, body):
+        if body[0] & 0xBF == 0x0A and int.from_bytes(body[8:10], "big") == requester:
+            tlp = Tlp(body)
+            received.setdefault(tlp.tag, []).append(tlp)
+            return True
+        return False
+
+    env.ports[1 + source].intercept = take
+    sizes = {}
+    done = set()
+    problems = []
+
+    def finished(tag):
+        parts = received.get(tag, [])
+        return bool(parts) and sum(len(part.payload) for part in parts) >= sizes[tag]
+
+    kill_at = env.cycle + env.rng.randint(1500, 3000)
+    killed = None
+    issued = 0
+    free_tags = list(range(256))
+    outstanding = []
+    while issued < PEER_READS or outstanding:
+        for tag in [tag for tag in outstanding if finished(tag)]:
+            outstanding.remove(tag)
+            parts = received.pop(tag)
+            counts = [part.byte_count for part in parts]
+            remaining = sizes[tag]
+            for part in parts:
+                if part.byte_count != remaining:
+                    problems.append(f"tag {tag}: Byte Counts {counts} for {sizes[tag]} bytes")
+                    break
+                remaining -= len(part.payload)
+            free_tags.append(tag)
+            done.add(tag)
+        limit = env.rng.randint(48, 96)
+        while issued < PEER_READS and len(outstanding) < limit and free_tags:
+            tag = free_tags.pop(0)
+            size = env.rng.choice((128, 256, 512, 1024))
+            sizes[tag] = size
+            offset = env.rng.randrange(0, 16) * 1024
+            env.partners[f"DS{source}"].send(make_mem_read(window + offset, size // 4, requester, tag).raw)
+            outstanding.append(tag)
+            issued += 1
+        if killed is None and env.cycle >= kill_at:
+            killed = env.cycle
+            await kill(env, "UP0")
+        if killed is not None and env.cycle - killed > PEER_WAIT:
+            problems.append(f"{len(outstanding)} reads unanswered {PEER_WAIT} cycles after DL-down at cycle "
+                            f"{killed}, {issued} issued")
+            break
+        await env.cycles(4)
+    figure(name, f"issued={issued} reflected={env.host_port.reflected} killed_at={killed}")
+    env.ports[1 + source].intercept = None
+    env.host_port.reflect = None
+    await env.drain(limit=40000)
+    problems += env.finish()
+    assert not problems, f"{name}: {len(problems)} problems\n  " + "\n  ".join(problems[:20])
