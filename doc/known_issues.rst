@@ -226,7 +226,7 @@ The cycles are those of the team simulator with the test's own seed.
        counted both, and does not keep the order of the tracker updates.
    * - ``redirected_peer_reads_across_failover``
      - ``a_hit_keyed`` of slot 1's tracker table fails at 55,755 ns (cycle
-       22,302), 377 cycles after UP0 went DL-down. The reads of slot 0 that
+       22,302), 420 cycles after UP0 went DL-down. The reads of slot 0 that
        the switch re-issues on UP1 are turned back down to slot 1 by the
        host while their first copies are still live in slot 1's table,
        which accepts a request whose key is live, and the lookup ORs the
