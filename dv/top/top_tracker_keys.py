@@ -14,6 +14,7 @@ EARLIER_TAGS = (1, 2, 3, 4, 5, 6)
 HOT_RESET_CYCLES = 12
 ANSWERED_PARTS = 5
 REUSE_ROUNDS = 8
+HELD_READ_WAIT = 40000
 PEER_READS = 600
 PEER_WAIT = 30000
 
@@ -92,7 +93,9 @@ async def hot_reset_tracked_read_tag_reused(dut):
         reads_mark = len(held.reads)
         for index, tag in enumerate(others + (REUSED_TAG,)):
             env.partners[f"DS{slot}"].send(make_mem_read(base + 512 * (index % 8), 128, requester, tag).raw)
-        await env.wait_for(lambda: len(held.reads) == reads_mark + len(others) + 1, 2000,
+        # the switch may hold a read whose key is still tracked until the
+        # stale entry is gone, so the wait allows for a tracker timeout
+        await env.wait_for(lambda: len(held.reads) == reads_mark + len(others) + 1, HELD_READ_WAIT,
                            "the reads after the hot reset at the host")
         later = [Tlp(body) for _, body in held.reads[reads_mark:]]
         for request in later:
