@@ -236,6 +236,7 @@ ing_voq_close_ncell   4      its cell count
 ing_voq_close_bad     1      it turned out bad and is dropped
 ing_voq_close_digest  32     its digest, unknown at the link
 ing_voq_drop_valid    1      free cells of a TLP that was never linked
+voq_ing_drop_ready    1      the queues take the drop in this cycle
 ing_voq_drop_cells    96     their list
 ing_voq_drop_ncell    4      their count
 ing_voq_drop_cls      2      their class
@@ -249,7 +250,8 @@ close of an issued one is nullified by the egress, which then commits it with
 ``drop`` set.
 
 ``voq_ing_link_ready`` and ``voq_ing_link_idx`` are registered, and a link
-takes the entry shown in its own cycle. A link in the cycle of a close is held
+takes the entry shown in its own cycle. ``voq_ing_drop_ready`` is registered
+too, and a drop that meets it low is held unchanged until it is high. A link in the cycle of a close is held
 one cycle inside the queues. Descriptor bit 294, the first spare bit
 (``CS_D_NOCRED_BIT``), marks a descriptor whose commit returns no local
 credits (completions that the ingress generates or that are injected). The

@@ -634,6 +634,7 @@ module cs_switch #(
       wire ing_ort_ln_valid_w;
       /* verilator lint_on UNUSEDSIGNAL */
       wire ing_voq_drop_valid;
+      wire voq_ing_drop_ready;
       wire [CS_D_CELLS_W-1:0] ing_voq_drop_cells;
       wire [CS_D_NCELLS_W-1:0] ing_voq_drop_ncell;
       wire [CS_CLS_W-1:0] ing_voq_drop_cls;
@@ -896,6 +897,7 @@ module cs_switch #(
           .ing_voq_close_bad   (ing_voq_close_bad),
           .ing_voq_close_digest(ing_voq_close_digest),
           .ing_voq_drop_valid  (ing_voq_drop_valid),
+          .voq_ing_drop_ready  (voq_ing_drop_ready),
           .ing_voq_drop_cells  (ing_voq_drop_cells),
           .ing_voq_drop_ncell  (ing_voq_drop_ncell),
           .ing_voq_drop_cls    (ing_voq_drop_cls),
@@ -974,6 +976,7 @@ module cs_switch #(
           .ing_voq_close_bad   (ing_voq_close_bad),
           .ing_voq_close_digest(ing_voq_close_digest),
           .ing_voq_drop_valid  (ing_voq_drop_valid),
+          .voq_ing_drop_ready  (voq_ing_drop_ready),
           .ing_voq_drop_cells  (ing_voq_drop_cells),
           .ing_voq_drop_ncell  (ing_voq_drop_ncell),
           .ing_voq_drop_cls    (ing_voq_drop_cls),
@@ -1159,6 +1162,7 @@ module cs_switch #(
   wire mgmt_close_bad;
   wire [CS_D_DIGEST_W-1:0] mgmt_close_digest;
   wire mgmt_drop_valid;
+  wire mgmt_drop_ready;
   wire [CS_D_CELLS_W-1:0] mgmt_drop_cells;
   wire [CS_D_NCELLS_W-1:0] mgmt_drop_ncell;
   wire [CS_CLS_W-1:0] mgmt_drop_cls;
@@ -1198,6 +1202,7 @@ module cs_switch #(
       .ing_voq_close_bad   (mgmt_close_bad),
       .ing_voq_close_digest(mgmt_close_digest),
       .ing_voq_drop_valid  (mgmt_drop_valid),
+      .voq_ing_drop_ready  (mgmt_drop_ready),
       .ing_voq_drop_cells  (mgmt_drop_cells),
       .ing_voq_drop_ncell  (mgmt_drop_ncell),
       .ing_voq_drop_cls    (mgmt_drop_cls),
@@ -1287,6 +1292,7 @@ module cs_switch #(
       .ing_voq_close_bad   (mgmt_close_bad),
       .ing_voq_close_digest(mgmt_close_digest),
       .ing_voq_drop_valid  (mgmt_drop_valid),
+      .voq_ing_drop_ready  (mgmt_drop_ready),
       .ing_voq_drop_cells  (mgmt_drop_cells),
       .ing_voq_drop_ncell  (mgmt_drop_ncell),
       .ing_voq_drop_cls    (mgmt_drop_cls),

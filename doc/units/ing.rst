@@ -59,8 +59,12 @@ t+6      error events, header log and credit reports
 
 No logic of the link stage reaches another unit in the cycle of its
 decision. The output stage holds a link that ``voq_ing_link_ready`` refuses,
-and the link stage makes no decision while it does. A close, drop or tracker
-close is shown for one cycle.
+and the link stage makes no decision while it does. It holds a drop that
+``voq_ing_drop_ready`` refuses in the same way, because the cells of a drop
+stay in its registers until the ordering queues take them. While a close that
+the tracker may still void waits on a low ``voq_ing_drop_ready``, the link
+stage makes no decision for that cycle either. A close or tracker close is
+shown for one cycle.
 
 Payload cells follow a path of their own. A chunk of W dwords (one cell per
 writer) leaves the realigner at the end of p1, requests a cell in t+2 and is
@@ -422,8 +426,8 @@ The testbench (``dv/unit/ing``) drives beats with random gaps and checks every
 descriptor, close, drop, tracker lookup and close, credit return, error event
 and error message in arrival order against a Python model of the routing and
 check rules. The shared buffer, ordering queues and tracker are stand-ins with
-random grant, entry and busy answers, and the open-TLP bus is followed like an
-egress would. The bound checker ``dv/checkers/cs_ing_chk.sv`` runs in every
+random grant, entry, drop ready and busy answers, and the open-TLP bus is
+followed like an egress would. The bound checker ``dv/checkers/cs_ing_chk.sv`` runs in every
 test, and its ``a_wr_parity`` and the testbench both compare the parity of
 every granted cell write with its data. One testbench build (``cs_ing_tb``)
 holds the slot variant (PORT 2), the
@@ -466,4 +470,8 @@ test_pause_every_beat      writes of 1, 2, W-1, W, W+1 and 128 dwords, with
                            written and shown during the pause; LCRC failure
                            and nullified TLP after a pause; an empty last
                            beat one beat short of the Length is malformed
+test_drop_hold             24 writes of 128 dwords that fail their LCRC,
+                           with short writes between them, while the queues
+                           take a drop in one cycle of ten: each drop is
+                           held unchanged until taken
 =========================  ==================================================

@@ -269,6 +269,17 @@ commits. A free record with an uncorrectable error returns its entry, but
 neither its cells nor its credits, and raises an event, because a damaged
 cell list would free cells still in use.
 
+Records wait in a queue of four until their cells are emitted, and a record
+of eight cells takes eight cycles on a slot's queue (four on an upstream
+one). A read of a free record is started only while two places are left, so
+one is always kept for a drop. The queue takes a drop only when
+``voq_ing_drop_ready`` is high, and the ingress holds the drop until it is.
+The ready is registered. It is high when a place is left for the next cycle
+after counting the records pushed and emitted in this one and a read that may
+start now. While entries wait for their free, a drop must also leave one place
+for their reads, so a stream of drops cannot starve the frees of committed
+entries. Drops alone are taken as fast as their cells are emitted.
+
 Issue path and latency
 ----------------------
 
@@ -377,9 +388,11 @@ entries, the queue pointer invariants, the answer latency, the ordering
 rule at every issue, and that the take port accepts only asking targets that
 offer one record and answers two cycles later. It orders entries by a link count of its own that does
 not wrap, and asserts that no busy posted queue has a ``head`` 2,048 or more
-links behind the next link (``a_posted_not_lapped``). The testbench runs
-with ``ENTRIES = 32`` from one build. The random runs take 3,000 cycles, and
-``VOQ_CYCLES`` shortens them.
+links behind the next link (``a_posted_not_lapped``), and that no push finds
+the free record queue full (``a_free_room``). The testbench runs with
+``ENTRIES = 32`` and ``NUM_FREE = 2``, and a second build with ``NUM_FREE =
+1`` runs ``drops``, ``drops_back_to_back`` and ``cut_through``. The random runs
+take 3,000 cycles, and ``VOQ_CYCLES`` shortens them.
 
 ===========================  =======================================================
 test                         what it shows
@@ -394,6 +407,11 @@ rollback                     random rollbacks of random depth under traffic
 cut_through                  cut-through entries closing good and bad, issued and
                              unissued
 drops                        cells of never-linked TLPs are freed
+drops_back_to_back           a drop of eight cells offered in every cycle is held
+                             until there is room, and drops alone free at least 90%
+                             of ``NUM_FREE`` cells a cycle; then drops of one to
+                             eight cells in every cycle beside links and commits,
+                             every cell, credit and entry freed once
 secded_injection             corrected and uncorrectable errors in the descriptor
                              store, the uncorrectable header answered as read
 reset_mid_traffic            reset with traffic in flight, then new traffic

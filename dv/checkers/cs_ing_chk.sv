@@ -26,7 +26,10 @@ module cs_ing_chk #(
     input wire                   ing_voq_close_bad,
     input wire [           31:0] ing_voq_close_digest,
     input wire                   ing_voq_drop_valid,
+    input wire                   voq_ing_drop_ready,
+    input wire [           95:0] ing_voq_drop_cells,
     input wire [            3:0] ing_voq_drop_ncell,
+    input wire [            1:0] ing_voq_drop_cls,
     input wire [           58:0] ing_ct,
 
     input wire ing_ort_lk_valid,
@@ -210,6 +213,12 @@ module cs_ing_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || !$sampled(
       reset_seen
   )) ing_voq_drop_valid |-> ing_voq_drop_ncell != 4'd0 && ing_voq_drop_ncell <= 4'd8);
+  a_drop_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(
+      reset_seen
+  )) ing_voq_drop_valid && !voq_ing_drop_ready |=> ing_voq_drop_valid && $stable(
+      {ing_voq_drop_cells, ing_voq_drop_ncell, ing_voq_drop_cls}
+  ));
   a_info_used :
   assert property (@(posedge clk) disable iff (!rst_n || !$sampled(reset_seen)) info_used <= 4'd8);
   a_head_copy :
@@ -266,7 +275,10 @@ bind cs_ing cs_ing_chk #(
     .ing_voq_close_bad   (ing_voq_close_bad),
     .ing_voq_close_digest(ing_voq_close_digest),
     .ing_voq_drop_valid  (ing_voq_drop_valid),
+    .voq_ing_drop_ready  (voq_ing_drop_ready),
+    .ing_voq_drop_cells  (ing_voq_drop_cells),
     .ing_voq_drop_ncell  (ing_voq_drop_ncell),
+    .ing_voq_drop_cls    (ing_voq_drop_cls),
     .ing_ct              (ing_ct),
     .ing_ort_lk_valid    (ing_ort_lk_valid),
     .ort_ing_lk_done     (ort_ing_lk_done),

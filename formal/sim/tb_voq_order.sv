@@ -43,6 +43,7 @@ module tb_voq_order;
       .ing_voq_close_bad   (1'b0),
       .ing_voq_close_digest('0),
       .ing_voq_drop_valid  (1'b0),
+      .voq_ing_drop_ready  (),
       .ing_voq_drop_cells  ('0),
       .ing_voq_drop_ncell  ('0),
       .ing_voq_drop_cls    ('0),

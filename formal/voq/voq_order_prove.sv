@@ -42,6 +42,7 @@ module voq_order_prove (
       .ing_voq_close_bad   (ing_voq_close_bad),
       .ing_voq_close_digest(ing_voq_close_digest),
       .ing_voq_drop_valid  (1'b0),
+      .voq_ing_drop_ready  (),
       .ing_voq_drop_cells  ('0),
       .ing_voq_drop_ncell  ('0),
       .ing_voq_drop_cls    ('0),

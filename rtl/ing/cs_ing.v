@@ -34,6 +34,7 @@ module cs_ing #(
     ing_voq_close_bad,
     ing_voq_close_digest,
     ing_voq_drop_valid,
+    voq_ing_drop_ready,
     ing_voq_drop_cells,
     ing_voq_drop_ncell,
     ing_voq_drop_cls,
@@ -129,6 +130,7 @@ module cs_ing #(
   output wire ing_voq_close_bad;
   output wire [CS_D_DIGEST_W-1:0] ing_voq_close_digest;
   output wire ing_voq_drop_valid;
+  input wire voq_ing_drop_ready;
   output wire [CS_D_CELLS_W-1:0] ing_voq_drop_cells;
   output wire [CS_D_NCELLS_W-1:0] ing_voq_drop_ncell;
   output wire [CS_CLS_W-1:0] ing_voq_drop_cls;
@@ -409,6 +411,7 @@ module cs_ing #(
       .ing_voq_close_bad   (ing_voq_close_bad),
       .ing_voq_close_digest(ing_voq_close_digest),
       .ing_voq_drop_valid  (ing_voq_drop_valid),
+      .voq_ing_drop_ready  (voq_ing_drop_ready),
       .ing_voq_drop_cells  (ing_voq_drop_cells),
       .ing_voq_drop_ncell  (ing_voq_drop_ncell),
       .ing_voq_drop_cls    (ing_voq_drop_cls),

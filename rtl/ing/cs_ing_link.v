@@ -32,6 +32,7 @@ module cs_ing_link #(
     ing_voq_close_bad,
     ing_voq_close_digest,
     ing_voq_drop_valid,
+    voq_ing_drop_ready,
     ing_voq_drop_cells,
     ing_voq_drop_ncell,
     ing_voq_drop_cls,
@@ -119,6 +120,7 @@ module cs_ing_link #(
   output wire ing_voq_close_bad;
   output wire [CS_D_DIGEST_W-1:0] ing_voq_close_digest;
   output wire ing_voq_drop_valid;
+  input wire voq_ing_drop_ready;
   output wire [CELLS_W-1:0] ing_voq_drop_cells;
   output wire [NCELLS_W-1:0] ing_voq_drop_ncell;
   output wire [CS_CLS_W-1:0] ing_voq_drop_cls;
@@ -318,13 +320,18 @@ module cs_ing_link #(
 
   // head decision, held while the output stage holds a link the queues refuse
   wire stall = link_valid_q && !voq_ing_link_ready;
+
+  // A drop the queues cannot take yet keeps the cells of the output stage, so
+  // no TLP leaves the head meanwhile. A close that may still turn into a drop
+  // by a void holds the head for that cycle too.
+  wire drop_hold = (drop_valid_q || drop_void_q) && !voq_ing_drop_ready;
   wire ort_free = !release_q;
   wire need_ort_close = h_lk && h_hit;
   wire needs_entry = (verdict == V_FORWARD) || (verdict == V_RESPOND);
   wire finish_closed = head_valid && !open_q && lk_ready && complete && (!stall || discard)
-                     && (!need_ort_close || ort_free);
+                     && (!need_ort_close || ort_free) && !drop_hold;
   wire finish_open = head_valid && ct_open_q && complete && (!need_ort_close || ort_free)
-                   && (pub_count_q == head_ncells_written);
+                   && (pub_count_q == head_ncells_written) && !drop_hold;
   // The tracker shows the void of this hit only while no close is on its way
   // to it, so a cut-through link of a hit waits for that.
   wire ct_void = h_lk && (cl_valid_q || ort_ing_cl_void);
@@ -713,7 +720,8 @@ module cs_ing_link #(
       end else if (void_now) link_valid_q <= 1'b0;
       close_valid_q <= finish_open;
       close_bad_q <= finish_open && (verdict != V_FORWARD);
-      drop_valid_q <= finish_closed && (verdict != V_FORWARD) && (h_ncells != {NCELLS_W{1'b0}});
+      drop_valid_q <= (ing_voq_drop_valid && !voq_ing_drop_ready)
+          || (finish_closed && (verdict != V_FORWARD) && (h_ncells != {NCELLS_W{1'b0}}));
       drop_void_q <= finish_closed && (h_ncells != {NCELLS_W{1'b0}});
       cl_valid_q <= release_q || (finish && need_ort_close);
       cl_release_q <= release_q;

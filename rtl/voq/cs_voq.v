@@ -17,6 +17,7 @@ module cs_voq #(
     ing_voq_close_bad,
     ing_voq_close_digest,
     ing_voq_drop_valid,
+    voq_ing_drop_ready,
     ing_voq_drop_cells,
     ing_voq_drop_ncell,
     ing_voq_drop_cls,
@@ -76,6 +77,7 @@ module cs_voq #(
   input wire ing_voq_close_bad;
   input wire [CS_D_DIGEST_W-1:0] ing_voq_close_digest;
   input wire ing_voq_drop_valid;
+  output wire voq_ing_drop_ready;
   input wire [CS_D_CELLS_W-1:0] ing_voq_drop_cells;
   input wire [CS_D_NCELLS_W-1:0] ing_voq_drop_ncell;
   input wire [CS_CLS_W-1:0] ing_voq_drop_cls;
@@ -873,6 +875,7 @@ module cs_voq #(
       .free_rd_data   (fr_data),
       .free_rd_dbe    (fr_dbe),
       .free_drop_valid(ing_voq_drop_valid),
+      .free_drop_ready(voq_ing_drop_ready),
       .free_drop_cells(ing_voq_drop_cells),
       .free_drop_ncell(ing_voq_drop_ncell),
       .free_drop_cls  (ing_voq_drop_cls),

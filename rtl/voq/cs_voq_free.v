@@ -10,6 +10,7 @@ module cs_voq_free #(
     free_rd_data,
     free_rd_dbe,
     free_drop_valid,
+    free_drop_ready,
     free_drop_cells,
     free_drop_ncell,
     free_drop_cls,
@@ -39,6 +40,7 @@ module cs_voq_free #(
   /* verilator lint_on UNUSEDSIGNAL */
   input wire free_rd_dbe;
   input wire free_drop_valid;
+  output reg free_drop_ready;
   input wire [CS_D_CELLS_W-1:0] free_drop_cells;
   input wire [CS_D_NCELLS_W-1:0] free_drop_ncell;
   input wire [CS_CLS_W-1:0] free_drop_cls;
@@ -66,6 +68,7 @@ module cs_voq_free #(
   localparam integer ROOM_N = DEPTH - 1;
   localparam [CNT_W-1:0] ROOM = ROOM_N[CNT_W-1:0];
   localparam [CNT_W:0] DEPTH_CNT = DEPTH[CNT_W:0];
+  localparam [CNT_W:0] ROOM_CNT = ROOM_N[CNT_W:0];
   localparam [CS_D_NCELLS_W-1:0] FREE_N = NUM_FREE[CS_D_NCELLS_W-1:0];
 
   // entries waiting for their free
@@ -111,9 +114,11 @@ module cs_voq_free #(
     end
   endgenerate
 
-  // room for every record in flight, drops included
+  // reads leave one place for a drop
   wire [CNT_W-1:0] in_use = rec_cnt_q + {{PTR_W{1'b0}}, inflight_q};
-  wire issue = |pend_q && in_use < ROOM;
+  wire read_pend = |pend_q;
+  wire read_room = in_use < ROOM;
+  wire issue = read_pend && read_room;
   assign free_rd_en  = issue;
   assign free_rd_idx = pick_idx;
 
@@ -143,9 +148,18 @@ module cs_voq_free #(
   };
 
   // drops and read records arriving together: the drop goes first
-  wire [1:0] pushes = {1'b0, free_drop_valid} + {1'b0, inflight_q};
+  wire drop_take = free_drop_valid && free_drop_ready;
+  wire [1:0] pushes = {1'b0, drop_take} + {1'b0, inflight_q};
   wire [CNT_W:0] after_push = {1'b0, rec_cnt_q} + {{(CNT_W - 1) {1'b0}}, pushes};
   assign free_overflow = after_push > DEPTH_CNT;
+
+  // A record of up to eight cells takes several cycles to emit, so a drop is
+  // taken only when a place is sure to be left for it next cycle, counting a
+  // read that may issue now. While entries wait, a drop also leaves one place
+  // for their reads, so that a stream of drops cannot starve them.
+  wire [CNT_W:0] cnt_next = after_push - {{CNT_W{1'b0}}, load};
+  wire [CNT_W:0] next_in_use = cnt_next + {{CNT_W{1'b0}}, read_room};
+  wire [CNT_W:0] drop_limit = read_pend ? ROOM_CNT : DEPTH_CNT;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -155,6 +169,7 @@ module cs_voq_free #(
       rec_rd_q <= {PTR_W{1'b0}};
       rec_wr_q <= {PTR_W{1'b0}};
       rec_cnt_q <= {CNT_W{1'b0}};
+      free_drop_ready <= 1'b0;
       out_left_q <= {CS_D_NCELLS_W{1'b0}};
       out_cells_q <= {CS_D_CELLS_W{1'b0}};
       out_cls_q <= {CS_CLS_W{1'b0}};
@@ -168,17 +183,18 @@ module cs_voq_free #(
       inflight_q <= issue;
       inflight_idx_q <= pick_idx;
 
-      if (free_drop_valid && inflight_q) begin
+      if (drop_take && inflight_q) begin
         rec_q[rec_wr_q] <= drop_rec;
         rec_q[rec_wr_q+1'b1] <= read_rec;
-      end else if (free_drop_valid) begin
+      end else if (drop_take) begin
         rec_q[rec_wr_q] <= drop_rec;
       end else if (inflight_q) begin
         rec_q[rec_wr_q] <= read_rec;
       end
       rec_wr_q <= rec_wr_q + pushes;
       rec_rd_q <= rec_rd_q + {{(PTR_W - 1) {1'b0}}, load};
-      rec_cnt_q <= rec_cnt_q + {{(CNT_W - 2) {1'b0}}, pushes} - {{PTR_W{1'b0}}, load};
+      rec_cnt_q <= cnt_next[CNT_W-1:0];
+      free_drop_ready <= next_in_use < drop_limit;
 
       // emit up to NUM_FREE cells a cycle
       free_cred_valid <= 1'b0;

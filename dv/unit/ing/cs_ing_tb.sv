@@ -31,6 +31,7 @@ module cs_ing_tb;
   wire P``_ing_voq_close_bad; \
   wire [31:0] P``_ing_voq_close_digest; \
   wire P``_ing_voq_drop_valid; \
+  reg  P``_voq_ing_drop_ready; \
   wire [95:0] P``_ing_voq_drop_cells; \
   wire [3:0] P``_ing_voq_drop_ncell; \
   wire [1:0] P``_ing_voq_drop_cls; \
@@ -114,6 +115,7 @@ module cs_ing_tb;
       .ing_voq_close_bad(P``_ing_voq_close_bad), \
       .ing_voq_close_digest(P``_ing_voq_close_digest), \
       .ing_voq_drop_valid(P``_ing_voq_drop_valid), \
+      .voq_ing_drop_ready(P``_voq_ing_drop_ready), \
       .ing_voq_drop_cells(P``_ing_voq_drop_cells), \
       .ing_voq_drop_ncell(P``_ing_voq_drop_ncell), \
       .ing_voq_drop_cls(P``_ing_voq_drop_cls), \

@@ -136,12 +136,15 @@ class Tracker:
 class Env:
     def __init__(self, dut, seed, ct=False, gnt_rate=0.8, ready_rate=0.9,
                  valid_rate=0.9, busy=0.0, bridges=None, slot_up=None,
-                 contained=0, slot_ca=0):
+                 contained=0, slot_ca=0, drop_ready_rate=None):
         self.dut = dut
         self.rng = random.Random(seed)
+        # a generator of its own, so the other draws stay as they were
+        self.drop_rng = random.Random(seed + 7919)
         self.ct = ct
         self.gnt_rate = gnt_rate
         self.ready_rate = ready_rate
+        self.drop_ready_rate = ready_rate if drop_ready_rate is None else drop_ready_rate
         self.valid_rate = valid_rate
         self.bridges = bridges or m.default_config()
         self.slot_up = slot_up if slot_up is not None else (1 << m.NUM_SLOTS) - 1
@@ -159,6 +162,8 @@ class Env:
         self.links = []
         self.closes = []
         self.drops = []
+        self.drop_waiting = None
+        self.drop_waits = 0
         self.events = []
         self.errmsgs = []
         self.cred_returns = []
@@ -222,6 +227,7 @@ class Env:
         d.sb_ing_wr_cell.value = 0
         d.voq_ing_link_ready.value = 0
         d.voq_ing_link_idx.value = 0
+        d.voq_ing_drop_ready.value = 0
         d.ort_ing_lk_done.value = 0
         d.ort_ing_lk_hit.value = 0
         d.ort_ing_lk_wait.value = 0
@@ -312,6 +318,7 @@ class Env:
             # ordering queues
             d.voq_ing_link_ready.value = 1 if self.rng.random() < self.ready_rate else 0
             d.voq_ing_link_idx.value = self.link_idx
+            d.voq_ing_drop_ready.value = int(self.drop_rng.random() < self.drop_ready_rate)
             # receive stream
             self.load_beats()
             beat = self.beats[0] if self.beats else None
@@ -399,10 +406,18 @@ class Env:
                                     ncell=int(d.ing_voq_close_ncell.value),
                                     cells=int(d.ing_voq_close_cells.value),
                                     digest=int(d.ing_voq_close_digest.value)))
+        drop = dict(ncell=int(d.ing_voq_drop_ncell.value), cells=int(d.ing_voq_drop_cells.value),
+                    cls=int(d.ing_voq_drop_cls.value))
+        if self.drop_waiting is not None:
+            assert int(d.ing_voq_drop_valid.value), "a drop was withdrawn before the queues took it"
+            assert drop == self.drop_waiting, "a waiting drop changed"
+        self.drop_waiting = None
         if int(d.ing_voq_drop_valid.value):
-            self.drops.append(dict(ncell=int(d.ing_voq_drop_ncell.value),
-                                   cells=int(d.ing_voq_drop_cells.value),
-                                   cls=int(d.ing_voq_drop_cls.value)))
+            if int(d.voq_ing_drop_ready.value):
+                self.drops.append(drop)
+            else:
+                self.drop_waiting = drop
+                self.drop_waits += 1
         self.follow_ct(int(d.ing_ct.value))
         # tracker
         if int(d.ing_ort_lk_valid.value):
@@ -1300,3 +1315,27 @@ async def test_pause_every_beat(dut):
         dut._log.info(f"cut-through {ct}: {len(env.pause_marks)} pauses checked")
         assert len(env.pause_marks) >= 20, f"only {len(env.pause_marks)} pauses taken"
         assert not late, f"cells not written or shown during a pause (length, td, dwords, what, got, due): {late}"
+
+
+@ing_test
+async def test_drop_hold(dut):
+    """Multi-cell TLPs that fail their LCRC, back to back with short writes,
+    while the ordering queues take a drop in one cycle of ten: each drop is
+    held unchanged until it is taken, and the TLPs behind it wait."""
+    if IS_MGMT:
+        return
+    env = Env(dut, 41, gnt_rate=1.0, ready_rate=1.0, valid_rate=1.0, drop_ready_rate=0.1)
+    await env.start()
+    addr = 0x1000_0000 if PORT < 2 else 0x40000000
+    for tag in range(24):
+        tlp = m.mem(addr, 128, True, rid=0x0200, tag=tag)
+        tlp.bad_lcrc = True
+        env.queue(tlp)
+        if tag % 3 == 0:
+            env.queue(m.mem(addr, 1, True, rid=0x0200, tag=100 + tag))
+    await env.drain()
+    decisions = env.check(m.Model(PORT, env.bridges))
+    assert [d.action for d in decisions].count("silent") == 24 and len(env.drops) == 24
+    dut._log.info(f"{env.drop_waits} cycles of held drops")
+    assert env.drop_waits > 24, "the queues never held a drop back"
+

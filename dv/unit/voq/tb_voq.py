@@ -11,7 +11,6 @@ NUM_SLOTS = 8
 NT = NUM_SLOTS + 2
 NE = NUM_SLOTS + 3
 ENTRIES = 32
-NUM_FREE = 2
 IW = 8
 CELL_W = 12
 DCRED_W = 6
@@ -69,6 +68,7 @@ def make_desc(desc):
 class Env:
     def __init__(self, dut):
         self.dut = dut
+        self.num_free = len(dut.voq_sb_free_valid)
         self.model = VoqModel()
         self.cycle = 0
         self.next_cell = 0
@@ -87,6 +87,8 @@ class Env:
         self.expect_creds = []
         self.issued_total = 0
         self.freed_total = 0
+        self.cells_freed = 0
+        self.drop_taken = False
         self.refused = 0
         self.uncorr_idx = set()
         self.uncorr_hdr = {}
@@ -182,11 +184,12 @@ class Env:
         # frees and credits
         fvalid = int(dut.voq_sb_free_valid.value)
         fcells = int(dut.voq_sb_free_cell.value)
-        for port in range(NUM_FREE):
+        for port in range(self.num_free):
             if fvalid >> port & 1:
                 cell = field(fcells, port, CELL_W)
                 assert self.expect_cells.get(cell, 0) > 0, f"unexpected free of cell {cell}"
                 self.expect_cells[cell] -= 1
+                self.cells_freed += 1
         if int(dut.voq_cred_ret_valid.value):
             ret = (int(dut.voq_cred_ret_cls.value), int(dut.voq_cred_ret_data.value))
             assert ret in self.expect_creds, f"unexpected credit return {ret}"
@@ -274,7 +277,10 @@ class Env:
             desc.closed = True
             if bad:
                 desc.bad = True
-        if drop is not None:
+        # a drop is taken only in a cycle whose ready the edge before set
+        self.drop_taken = False
+        if drop is not None and int(dut.voq_ing_drop_ready.value):
+            self.drop_taken = True
             cells, cls = drop
             packed = 0
             for i, cell in enumerate(cells):
@@ -508,16 +514,66 @@ async def cut_through(dut):
     await env.drain()
 
 
+async def drop_one(env, drop, limit=50, **kwargs):
+    for _ in range(limit):
+        await env.step(drop=drop, **kwargs)
+        if env.drop_taken:
+            return
+    raise AssertionError("drop never taken")
+
+
 @cocotb.test()
 async def drops(dut):
     """Cells of TLPs that were never linked are freed."""
     env = await start(dut, 26)
     for _ in range(40):
-        await env.step(drop=(env.new_cells(random.randint(1, 8)), random.randrange(3)),
-                       request=False)
+        await drop_one(env, (env.new_cells(random.randint(1, 8)), random.randrange(3)), request=False)
         for _ in range(4):
             await env.step(request=False)
     await env.drain()
+
+
+@cocotb.test()
+async def drops_back_to_back(dut):
+    """Drops of multi-cell TLPs offered in every cycle, alone and beside
+    linked traffic whose commits fill the free records too: each drop waits
+    for room, every cell is freed once, and drops alone free cells at the
+    full rate of the free ports."""
+    env = await start(dut, 29)
+
+    # drops alone, eight cells each
+    start_freed = env.cells_freed
+    offered = 0
+    cycles = 0
+    drop = (env.new_cells(8), CLS_CPL)
+    while offered < 24:
+        await env.step(drop=drop, request=False)
+        cycles += 1
+        if env.drop_taken:
+            offered += 1
+            drop = (env.new_cells(8), random.randrange(3))
+    rate = (env.cells_freed - start_freed) / cycles
+    dut._log.info("drops alone: %d cells freed in %d cycles", env.cells_freed - start_freed, cycles)
+    assert rate >= 0.9 * env.num_free, f"drops freed {rate:.2f} cells a cycle, expected {env.num_free}"
+
+    # drops of 1 to 8 cells beside links and commits
+    pending = None
+    drop = None
+    taken = 0
+    for _ in range(CYCLES // 3):
+        if pending is None or pending.linked:
+            pending = env.random_desc(tgt=random.randrange(4)) if random.random() < 0.7 else None
+        if drop is None:
+            drop = (env.new_cells(random.randint(1, 8)), random.randrange(3))
+        await env.step(link=pending, drop=drop, commit_rate=0.7)
+        if env.drop_taken:
+            taken += 1
+            drop = None
+    if drop is not None:
+        await drop_one(env, drop, request=False)
+    await env.drain()
+    dut._log.info("%d drops taken beside traffic, %d entries freed", taken, env.freed_total)
+    assert taken > CYCLES // 30 and env.freed_total > CYCLES // 30
 
 
 @cocotb.test()

@@ -17,3 +17,16 @@ def test_voq():
         parameters=PARAMETERS,
         test_dir=HERE,
     )
+
+
+def test_voq_one_free_port():
+    # the slot build frees one cell a cycle, so its drop records emit slowest
+    run_cocotb(
+        name="voq_free1",
+        toplevel="cs_voq",
+        sources=SOURCES,
+        test_module="tb_voq",
+        parameters=dict(PARAMETERS, NUM_FREE=1),
+        testcase=["drops", "drops_back_to_back", "cut_through"],
+        test_dir=HERE,
+    )
