@@ -346,7 +346,9 @@ first cell slot. The target field is 0 for a broadcast, whose targets are on
 carries the completer ID of the port's bridge (``{primary bus, 0, 0}`` for the
 upstream bridge, ``{internal bus, k, 0}`` for slot k), the requester ID, tag,
 TC and attributes of the request, and for memory reads the byte count and lower
-address of the whole request, otherwise a byte count of 4.
+address of the whole request, otherwise a byte count of 4. A locked read is
+answered with CplLk, any other request with Cpl (PCI Express Base
+Specification, Revision 4.0, section 2.2.9).
 
 Storage
 -------
@@ -474,4 +476,6 @@ test_drop_hold             24 writes of 128 dwords that fail their LCRC,
                            with short writes between them, while the queues
                            take a drop in one cycle of ten: each drop is
                            held unchanged until taken
+test_locked_read_cpllk     locked reads answered with UR get CplLk, an
+                           unlocked read Cpl
 =========================  ==================================================

@@ -347,9 +347,10 @@ module cs_ing_link #(
   wire [CS_DW_BITS-1:0] q0 = h_hdr[0+:CS_DW_BITS];
   wire [CS_RID_W+8-1:0] q1_id = h_hdr[CS_DW_BITS+CS_H1_TAG_LSB+:CS_RID_W+8];
   wire [2:0] cpl_status = (h_act == CS_ACT_CPL_CA || h_act == CS_ACT_CPL_ABORT) ? CS_CPL_CA : CS_CPL_UR;
+  wire locked = q0[CS_H0_TYPE_LSB+:5] == CS_TYPE_MEM_LK;
   wire [CS_DW_BITS-1:0] c0 = {
     CS_FMT_3DW,
-    CS_TYPE_CPL,
+    locked ? CS_TYPE_CPL_LK : CS_TYPE_CPL,
     q0[CS_H0_T9_BIT],
     q0[CS_H0_TC_LSB+:3],
     q0[CS_H0_T8_BIT],

@@ -545,7 +545,9 @@ class Model:
         else:
             bcnt, laddr = 4, 0
         d0 = h[0]
-        c0 = (T_CPL << 24) | (d0 & (1 << 23)) | (d0 & (7 << 20)) | (d0 & (1 << 19)) \
+        # a locked read is answered with CplLk (Base Specification 2.2.9)
+        ctype = T_CPLLK if kind == "mrdlk" else T_CPL
+        c0 = (ctype << 24) | (d0 & (1 << 23)) | (d0 & (7 << 20)) | (d0 & (1 << 19)) \
             | (d0 & (1 << 18)) | (d0 & (3 << 12))
         c1 = cid << 16 | status << 13 | (bcnt & 0xFFF)
         c2 = (h[1] >> 16) << 16 | ((h[1] >> 8) & 0xFF) << 8 | laddr

@@ -606,7 +606,7 @@ class Env:
             return None
         desc = link["desc"]
         hdr0 = bits(desc, 0, 32)
-        if m.kind_of(m.fields(tlp.hdr)) != "cpl" and (hdr0 >> 24) & 0x1F == m.T_CPL:
+        if m.kind_of(m.fields(tlp.hdr)) != "cpl" and (hdr0 >> 24) & 0x1F in (m.T_CPL, m.T_CPLLK):
             status = bits(desc, 32, 32) >> 13 & 7
             return ({1: "ur", 4: "ca"}.get(status, f"status {status}"), None, False)
         converted = (tlp.hdr[0] >> 24) & 0x1F == m.T_CFG1 and (hdr0 >> 24) & 0x1F == m.T_CFG0
@@ -1339,3 +1339,22 @@ async def test_drop_hold(dut):
     dut._log.info(f"{env.drop_waits} cycles of held drops")
     assert env.drop_waits > 24, "the queues never held a drop back"
 
+
+@ing_test
+async def test_locked_read_cpllk(dut):
+    """A locked read that the port answers with Unsupported Request (a slot's
+    MRdLk, or the host's outside the upstream window) gets CplLk."""
+    if IS_MGMT:
+        return
+    env = Env(dut, 42, gnt_rate=1.0, ready_rate=1.0, valid_rate=1.0)
+    await env.start()
+    # outside the upstream window from the host, inside it but in no slot's from a slot
+    addr = 0x0800_0000 if PORT < 2 else 0x1F00_0000
+    for tag, fbe in enumerate((0xF, 0x1, 0x6)):
+        env.queue(m.mem(addr + 8 * tag, 1, False, rid=0x0200, tag=tag, fbe=fbe, lock=True))
+    env.queue(m.mem(addr, 4, False, rid=0x0200, tag=9))
+    await env.drain()
+    decisions = env.check(m.Model(PORT, env.bridges))
+    assert [d.action for d in decisions] == ["ur"] * 4
+    types = [bits(link["desc"], 24, 5) for link in env.links]
+    assert types == [m.T_CPLLK] * 3 + [m.T_CPL], f"completion types {[hex(t) for t in types]}"
