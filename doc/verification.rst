@@ -449,6 +449,10 @@ config_aer_messages              a Bad TLP, a poisoned write and a fatal-severit
                                  of a slot give ERR_COR, ERR_NONFATAL and ERR_FATAL from its
                                  downstream bridge with the header logged; a masked error sets
                                  its status only
+config_slot_error_forwarding     ERR_COR, ERR_NONFATAL and ERR_FATAL from a module under the
+                                 four settings of SERR# Enable in its slot's and the upstream
+                                 bridge: forwarded unchanged only under both, and Received
+                                 System Error set in each bridge as the AER registers specify
 config_apb_same_register         a configuration write and an APB write to SP_EN swept over 24
                                  relative timings: disjoint bytes are both applied, overlapping
                                  writes leave one whole value

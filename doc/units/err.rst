@@ -172,6 +172,10 @@ aer_status_and_log               routing of UP and slot events to their function
 error_messages                   ERR_FATAL under SERR#, the upstream bridge's Bridge       pass
                                  Control gating a downstream bridge's ERR_COR, slot
                                  message forwarding and Received System Error
+slot_message_enables             a slot's ERR_COR, ERR_NONFATAL and ERR_FATAL under        pass
+                                 every setting of SERR# Enable in the slot's and the
+                                 upstream bridge: forwarding and both Received System
+                                 Error bits
 counters_and_interrupt           300 cycles of random events on every unit and port        pass
                                  against a model of all counters, ``sp_irq``, clearing
                                  writes, reset in traffic

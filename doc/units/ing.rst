@@ -194,7 +194,9 @@ Type 1 configuration       internal bus, device below ``NUM_SLOTS``: MGMT,
                            any device with ARI Forwarding, else UR; deeper
                            buses of a slot: that slot as Type 1; other
                            buses: UR. From DS or MGMT: UR
-message to RC              UP (UR when received on UP)
+message to RC              UP (UR when received on UP); from DS,
+                           ERR_COR, ERR_NONFATAL and ERR_FATAL go to MGMT,
+                           which forwards them under SERR# Enable
 broadcast message          from UP: one descriptor, target mask DS0 to
                            DS(``NUM_SLOTS - 1``), plus MGMT for PME_Turn_Off;
                            elsewhere UR
@@ -393,7 +395,7 @@ ing_cred_ret_data       out   12      its data credits
 ing_voq_close_digest    out   32      digest of the closing TLP, which a
                                       cut-through link does not know yet
 ing_err_msg_valid       out   1       an error message from the slot was
-                                      forwarded upstream
+                                      passed to MGMT
 ing_err_msg_code        out   8       its message code
 ing_err_msg_rid         out   16      its requester ID
 fo_ing_discard          in    1       drop every TLP that is not injected,
@@ -417,9 +419,8 @@ idle, and the DLL and injection inputs are ignored.
 Limits
 ------
 
-Error messages from a slot are forwarded regardless of SERR# Enable. Only one
-TLP is open at a time, so a second cut-through TLP waits for the close of the
-first.
+Only one TLP is open at a time, so a second cut-through TLP waits for the
+close of the first.
 
 Verification
 ------------
@@ -478,4 +479,6 @@ test_drop_hold             24 writes of 128 dwords that fail their LCRC,
                            held unchanged until taken
 test_locked_read_cpllk     locked reads answered with UR get CplLk, an
                            unlocked read Cpl
+test_slot_error_messages   a slot's ERR_COR, ERR_NONFATAL and ERR_FATAL go
+                           to MGMT and its PM_PME to UP; from UP they get UR
 =========================  ==================================================

@@ -53,7 +53,7 @@ LONG_ONLY = {
 LONG_ONLY_FURTHER = {
     "cut_through_slow_slot", "failover_both_return_holding", "failover_return_dies_again",
     "failover_nak_during_held_read", "config_payload_size_and_errors", "config_link_control",
-    "config_link_status_trained", "config_slot_control", "config_aer_messages",
+    "config_link_status_trained", "config_slot_control", "config_aer_messages", "config_slot_error_forwarding",
     "config_apb_same_register", "containment_peer_write_in_flight", "containment_cut_through_target",
     "containment_cut_through_source", "containment_completion_race", "containment_malformed_under_load",
     "cut_through_start", "failover_directed", "failover_kill_return_kill_mixed",

@@ -25,6 +25,7 @@ UNC_SURPRISE_DOWN = 1 << 5
 UNC_MALFORMED = 1 << 18
 COR_BAD_TLP = 1 << 6
 ERR_COR, ERR_NONFATAL, ERR_FATAL = 0x30, 0x31, 0x33
+SECONDARY_STATUS = 0x01C
 ASSERT_INTA, DEASSERT_INTA = 0x20, 0x24
 BRIDGE_SERR_ENABLE = 1 << 17
 REPORT_ALL = 0xF
@@ -540,6 +541,55 @@ async def config_aer_messages(dut):
     await wait_message(env, ERR_FATAL, start, source)
     assert not messages(env, ERR_NONFATAL, start, source), "a fatal error also sent ERR_NONFATAL"
     assert await header_log(env, function) == header_dwords(bytes(fatal)), "header log of the fatal error"
+    await env.drain()
+    env.check()
+
+
+@cocotb.test(skip=REFERENCE)
+async def config_slot_error_forwarding(dut):
+    """A module's ERR_COR, ERR_NONFATAL and ERR_FATAL under each setting of
+    SERR# Enable in the Bridge Control of its slot's bridge and of the
+    upstream bridge: the host receives them unchanged only under both, and
+    the uncorrectable ones set Received System Error in the slot's bridge
+    and, when that bridge forwards them, in the upstream bridge."""
+    env = await bring_up(dut, "config_slot_error_forwarding", modules=[0])
+    slot = 0
+    dsp = env.rc_dsp_id(slot)
+    usp = env.rc_usp_id()
+    await env.apb_write(0, VSEC_SLOT_CTL + 4 * slot, 0, 0x1)
+    partner = env.partners[f"DS{slot}"]
+    requester = int(env.endpoints[slot][0].pcie_id)
+
+    def message(code):
+        return bytes([0x30, 0, 0, 0]) + (requester << 16 | code).to_bytes(4, "big") + bytes(8)
+
+    async def received_system_error(function):
+        return await env.rc.config_read_dword(function, SECONDARY_STATUS) >> 30 & 1
+
+    for usp_serr in (0, 1):
+        for dsp_serr in (0, 1):
+            for function, enable in ((usp, usp_serr), (dsp, dsp_serr)):
+                control = await env.rc.config_read_dword(function, BRIDGE_CONTROL) & ~BRIDGE_SERR_ENABLE
+                await env.rc.config_write_dword(function, BRIDGE_CONTROL,
+                                                control | (BRIDGE_SERR_ENABLE if enable else 0))
+            for code in (ERR_COR, ERR_NONFATAL, ERR_FATAL):
+                for function in (usp, dsp):
+                    value = await env.rc.config_read_dword(function, SECONDARY_STATUS)
+                    await env.rc.config_write_dword(function, SECONDARY_STATUS, value & 0xFFFF | 1 << 30)
+                start = mark(env)
+                partner.send(message(code))
+                where = f"SERR# Enable {usp_serr} upstream, {dsp_serr} in the slot's bridge, code {code:#x}"
+                if usp_serr and dsp_serr:
+                    await wait_message(env, code, start, requester)
+                else:
+                    await env.cycles(1500)
+                    assert not messages(env, code, start), f"{where}: forwarded"
+                assert len(messages(env, code, start)) <= 1, f"{where}: forwarded twice"
+                uncorrectable = code in (ERR_NONFATAL, ERR_FATAL)
+                assert await received_system_error(dsp) == uncorrectable, \
+                    f"{where}: Received System Error of the slot's bridge"
+                assert await received_system_error(usp) == (uncorrectable and dsp_serr), \
+                    f"{where}: Received System Error of the upstream bridge"
     await env.drain()
     env.check()
 

@@ -231,7 +231,11 @@ module cs_ing_route #(
 
     end else if (is_msg) begin
       case (mrt)
-        CS_MRT_TO_RC: if (IS_UP != 0) outcome = R_UNSUP;
+        // a slot's error messages go up through the management port, which
+        // applies the SERR# Enable of both bridges
+        CS_MRT_TO_RC:
+        if (IS_UP != 0) outcome = R_UNSUP;
+        else if (IS_DS != 0 && is_errmsg) tgt = TGT_MGMT;
         CS_MRT_BCAST:
         if (IS_UP != 0) begin
           tmask = {{1'b0}, {NUM_SLOTS{1'b1}}, 1'b0};

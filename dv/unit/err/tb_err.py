@@ -145,6 +145,38 @@ async def error_messages(dut):
 
 
 @cocotb.test()
+async def slot_message_enables(dut):
+    """ERR_COR, ERR_NONFATAL and ERR_FATAL of a slot under every setting of
+    SERR# Enable in the Bridge Control of the slot's bridge and of the
+    upstream bridge: forwarded only under both, and Received System Error
+    set by the uncorrectable ones in the slot's bridge and, when that bridge
+    forwards them, in the upstream bridge."""
+    env, model = await setup(dut, 34)
+    slot = 2
+    function = slot + 1
+    sec = 0x20 + 0x10 * slot
+    await cfg_write(env, model, function, 6, INT_BUS | sec << 8 | (sec + 0xF) << 16, 0x7)
+    for usp_serr in (0, 1):
+        for dsp_serr in (0, 1):
+            await cfg_write(env, model, 0, 15, usp_serr << 17, 0xC)
+            await cfg_write(env, model, function, 15, dsp_serr << 17, 0xC)
+            for code in (0x30, 0x31, 0x33):
+                for func in (0, function):
+                    await cfg_write(env, model, func, 7, 1 << 30, 0x8)
+                env.messages.clear()
+                header = msg_header((sec + 1) << 8, code, 0)
+                await env.send(header)
+                await env.cycles(20)
+                where = f"SERR# Enable {usp_serr} upstream, {dsp_serr} in the slot's bridge, code {code:#x}"
+                assert env.messages == ([header] if usp_serr and dsp_serr else []), f"{where}: forwarding"
+                uncorrectable = code != 0x30
+                assert await cfg_read(env, function, 7) >> 30 & 1 == uncorrectable, \
+                    f"{where}: Received System Error of the slot's bridge"
+                assert await cfg_read(env, 0, 7) >> 30 & 1 == (uncorrectable and dsp_serr), \
+                    f"{where}: Received System Error of the upstream bridge"
+
+
+@cocotb.test()
 async def counters_and_interrupt(dut):
     env, model = await setup(dut, 33)
     rng = env.rng

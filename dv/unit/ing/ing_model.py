@@ -421,6 +421,9 @@ class Model:
             if route == MRT_RC:
                 if self.is_up:
                     return "unsup", 0, 0, False
+                # the management port forwards a slot's error messages under SERR# Enable
+                if self.is_ds and f["code"] in (MSG_ERR_COR, MSG_ERR_NF, MSG_ERR_F):
+                    target = TGT_MGMT
             elif route == MRT_BCAST:
                 if not self.is_up:
                     return "unsup", 0, 0, False

@@ -1358,3 +1358,25 @@ async def test_locked_read_cpllk(dut):
     assert [d.action for d in decisions] == ["ur"] * 4
     types = [bits(link["desc"], 24, 5) for link in env.links]
     assert types == [m.T_CPLLK] * 3 + [m.T_CPL], f"completion types {[hex(t) for t in types]}"
+
+
+@ing_test
+async def test_slot_error_messages(dut):
+    """A slot's ERR_COR, ERR_NONFATAL and ERR_FATAL go to the management
+    port, which applies SERR# Enable; its other messages to the root complex
+    go straight up, and the host's get Unsupported Request."""
+    if IS_MGMT:
+        return
+    env = Env(dut, 43, gnt_rate=1.0, ready_rate=1.0, valid_rate=1.0)
+    await env.start()
+    codes = (m.MSG_ERR_COR, m.MSG_ERR_NF, m.MSG_ERR_F, m.MSG_PME)
+    for code in codes:
+        env.queue(m.msg(m.MRT_RC, code, rid=0x0200))
+    await env.drain()
+    decisions = env.check(m.Model(PORT, env.bridges))
+    if PORT < 2:
+        assert [d.action for d in decisions] == ["drop"] * 4
+    else:
+        targets = [bits(link["desc"], D_TGT, 4) for link in env.links]
+        assert targets == [m.TGT_MGMT] * 3 + [0], f"message targets {targets}"
+        assert env.errmsgs == [m.MSG_ERR_COR, m.MSG_ERR_NF, m.MSG_ERR_F]
