@@ -61,10 +61,10 @@ No logic of the link stage reaches another unit in the cycle of its
 decision. The output stage holds a link that ``voq_ing_link_ready`` refuses,
 and the link stage makes no decision while it does. It holds a drop that
 ``voq_ing_drop_ready`` refuses in the same way, because the cells of a drop
-stay in its registers until the ordering queues take them. While a close that
-the tracker may still void waits on a low ``voq_ing_drop_ready``, the link
-stage makes no decision for that cycle either. A close or tracker close is
-shown for one cycle.
+stay in its registers until the ordering queues take them. While the output
+stage shows a store-and-forward TLP with cells that the tracker may still void
+into a drop, a low ``voq_ing_drop_ready`` stops the link stage for that cycle
+as well. A close or tracker close is shown for one cycle.
 
 Payload cells follow a path of their own. A chunk of W dwords (one cell per
 writer) leaves the realigner at the end of p1, requests a cell in t+2 and is
@@ -430,9 +430,9 @@ descriptor, close, drop, tracker lookup and close, credit return, error event
 and error message in arrival order against a Python model of the routing and
 check rules. The shared buffer, ordering queues and tracker are stand-ins with
 random grant, entry, drop ready and busy answers, and the open-TLP bus is
-followed like an egress would. The bound checker ``dv/checkers/cs_ing_chk.sv`` runs in every
-test, and its ``a_wr_parity`` and the testbench both compare the parity of
-every granted cell write with its data. One testbench build (``cs_ing_tb``)
+followed like an egress would. The bound checker ``dv/checkers/cs_ing_chk.sv``
+runs in every test, and its ``a_wr_parity`` and the testbench both compare
+the parity of every granted cell write with its data. One testbench build (``cs_ing_tb``)
 holds the slot variant (PORT 2), the
 upstream variant (PORT 0) and the management variant (PORT 10), and every test
 runs on each of them where it applies, with the other two held in reset.
