@@ -138,17 +138,23 @@ Targets not met
        crossbar into a queue's candidate (``voq_xb_cand``, -343 ps), which
        needs a registered request in the crossbar, and the ingress's ready
        into the data link layer's receive buffer (``rxb_win_q``, -331 ps).
-       doc/synthesis.rst gives the run. Every unit but the ingress meets
-       2.5 ns alone.
+       doc/synthesis.rst gives the run. Every unit but the ingress and the
+       ordering queues meets 2.5 ns alone.
    * - every unit meets 2.5 ns at the slow corner alone (``make
        synth-unit``)
-     - ingress -59 ps (path report), 14 ps to spare in the layout estimate,
-       on ``b09a8c2``
+     - ingress -23 ps (path report), 3 ps to spare in the layout estimate,
+       and ordering queues -16 ps and 100 ps, on ``def7c2f``
      - The room check of the ingress's link decision, from
        ``u_link.head_cls_q`` to ``u_link.g_room[1].data_left_q``, is 36
        cells deep and ends in a carry chain of 11 full adders
        (doc/synthesis.rst, Unit timing). It met the clock in earlier runs,
-       and the later changes to the ingress moved its synthesis.
+       and the later changes to the ingress moved its synthesis. The
+       ordering queues met it by 2 ps before the drop port got its ready.
+       Their worst path now runs from the input ``ing_voq_link_desc`` to
+       ``voq_xb_cand_dcred`` (depth 16), which the ready does not touch, and
+       a variant of the ready logic gave -84 ps on yet another path, so the
+       unit sits at the edge of the clock and its worst path moves with any
+       change.
 
 Failing tests
 -------------
@@ -414,9 +420,9 @@ Weaknesses
        guard. The ID-based ordering rule is narrower than the Base
        Specification's: after a posted rollback an IDO TLP waits for every
        unissued posted entry of its flow, older or younger. ``cs_voq.v`` holds
-       about 920 lines, past the split guideline. The unit meets 2.5 ns with
-       5.8 ps to spare in synthesis (``make synth-unit UNIT=voq``) and 7 ps
-       in the layout estimate.
+       about 920 lines, past the split guideline. The unit misses 2.5 ns by
+       16 ps in synthesis (``make synth-unit UNIT=voq``) and meets it with
+       100 ps to spare in the layout estimate (see Targets not met).
    * - cs_credit
      - A partner that stops sending with its link up keeps the cells of
        borrowed credits it has not used, because advertised credits are never
