@@ -212,7 +212,9 @@ whole pipeline from the extractor to the ingress stalls on
 An owed ACK is sent when the ACK timer reaches the Ack latency limit in
 cycles given above, which coalesces all TLPs delivered in that time. A NAK,
 or the ACK for a duplicate, is sent at the first DLLP slot. Both carry NEXT_RCV_SEQ minus 1 and clear the
-timer.
+timer. A TLP whose check ends in the cycle in which an ACK or NAK leaves is
+not covered by that DLLP, so it schedules its own ACK or NAK as in any other
+cycle.
 
 Receive FIFO bound
 ~~~~~~~~~~~~~~~~~~

@@ -219,17 +219,18 @@ module cs_dll_rxchk #(
         chk_ack_pend_q  <= 1'b0;
         chk_ack_now_q   <= 1'b0;
         chk_ack_timer_q <= {ACK_TIMER_W{1'b0}};
-      end else begin
-        if (chk_last && chk_nak_cause && !chk_nak_scheduled_q) chk_nak_pend_q <= 1'b1;
-        if (chk_last && chk_good) chk_nak_pend_q <= 1'b0;
-        if (chk_last && chk_accept_tlp && chk_crc_ok && (chk_in_seq || chk_duplicate))
-          chk_ack_pend_q <= 1'b1;
-        if (chk_last && chk_accept_tlp && chk_crc_ok && chk_duplicate) chk_ack_now_q <= 1'b1;
-        if (chk_ack_pend_q) begin
-          if (chk_ack_timer_q >= chk_ack_limit) chk_ack_now_q <= 1'b1;
-          else chk_ack_timer_q <= chk_ack_timer_q + 1'b1;
-        end
+      end else if (chk_ack_pend_q) begin
+        if (chk_ack_timer_q >= chk_ack_limit) chk_ack_now_q <= 1'b1;
+        else chk_ack_timer_q <= chk_ack_timer_q + 1'b1;
       end
+
+      // A TLP checked in the cycle an ACK or NAK leaves still owes its own,
+      // because the one that left carried the older NEXT_RCV_SEQ.
+      if (chk_last && chk_nak_cause && !chk_nak_scheduled_q) chk_nak_pend_q <= 1'b1;
+      if (chk_last && chk_good) chk_nak_pend_q <= 1'b0;
+      if (chk_last && chk_accept_tlp && chk_crc_ok && (chk_in_seq || chk_duplicate))
+        chk_ack_pend_q <= 1'b1;
+      if (chk_last && chk_accept_tlp && chk_crc_ok && chk_duplicate) chk_ack_now_q <= 1'b1;
     end
   end
 

@@ -391,6 +391,116 @@ async def ack_latency_by_mps(dut):
     harness.check_clean()
 
 
+class AckWatch:
+    """Cycles from the last dword of each partner TLP to the first ACK or NAK
+    of the switch that answers it: an ACK or NAK whose sequence number covers
+    a TLP delivered in sequence, and a NAK for a TLP that was cut short."""
+
+    def __init__(self, harness):
+        self.harness = harness
+        self.waiting = []
+        self.latencies = []
+        self.seen = 0
+        mac = harness.mac
+        account = mac._account_rx
+
+        def account_rx(packet):
+            delivered = len(mac.delivered_expected)
+            account(packet)
+            if packet.tag == "cut":
+                harness.rx_err_pending = 1
+                self.waiting.append((harness.cycle, None))
+            elif packet.is_tlp and len(mac.delivered_expected) > delivered:
+                self.waiting.append((harness.cycle, packet.dwords[0] >> 16 & 0xFFF))
+
+        mac._account_rx = account_rx
+        harness.watchers.append(self.watch)
+
+    def watch(self, harness):
+        sent = harness.mac.switch_acknak
+        while self.seen < len(sent):
+            kind, seq = sent[self.seen]
+            self.seen += 1
+            left = []
+            for end, covered in self.waiting:
+                if (kind == 0x10 if covered is None else (seq - covered) % 4096 < 2048):
+                    self.latencies.append(harness.cycle - 1 - end)
+                else:
+                    left.append((end, covered))
+            self.waiting = left
+
+    def worst(self):
+        return max(self.latencies, default=0)
+
+
+def ack_limit_cycles(harness):
+    return ACK_LATENCY_SYMBOLS[harness.width][harness.mps] / SYMBOLS_PER_CYCLE
+
+
+@cocotb.test()
+async def ack_after_bursts(dut):
+    """Bursts of n one-dword writes g cycles apart, each followed by 300 idle
+    cycles, for g = 2 to 6 and n = 1 to 16. The last TLP of every burst is
+    acknowledged within the Ack latency limit, also when it is checked in
+    the cycle in which an ACK leaves."""
+    harness = await link_ready(dut, seed=77, partner=dict(credits=INFINITE), mac=dict(tx_rate=None))
+    traffic = Traffic(77)
+    watch = AckWatch(harness)
+    late = []
+    for gap in range(2, 7):
+        for count in range(1, 17):
+            for _ in range(count):
+                harness.send_partner(traffic.write(4))
+                await harness.run(gap)
+            await harness.run(300)
+            if watch.waiting or watch.worst() > ack_limit_cycles(harness):
+                late.append(f"g {gap} n {count}: {len(watch.waiting)} unanswered, worst {watch.worst()} cycles")
+                watch.waiting = []
+            watch.latencies = []
+    await finish(harness, 4000)
+    if late:
+        raise TestFailure(f"ACK later than {ack_limit_cycles(harness)} cycles after bursts: " + "; ".join(late[:6]))
+
+
+@cocotb.test()
+async def nak_after_good_write(dut):
+    """A good one-dword write, then d cycles later a write cut short by a
+    receiver error, for d = 0 to 47. The NAK leaves within the Ack latency
+    limit for every d, also when the cut TLP is checked in the cycle in
+    which the ACK of the good one leaves."""
+    harness = await link_ready(dut, seed=78, partner=dict(credits=INFINITE), mac=dict(tx_rate=None))
+    traffic = Traffic(78)
+    watch = AckWatch(harness)
+    state = {"cut": None}
+
+    def cut(packet):
+        if packet.is_tlp and packet.dwords[1:-1] == state["cut"]:
+            state["cut"] = None
+            return [Packet("tlp", packet.dwords[:6] + [0x12345678], edb=True, tag="cut")]
+        return [packet]
+
+    harness.mac.rx_faults.hook = cut
+    late = []
+    for delay in range(48):
+        harness.send_partner(traffic.write(4))
+        await harness.run(delay)
+        body = traffic.write(64)
+        state["cut"] = bytes_to_dwords(body)
+        harness.send_partner(body)
+        if not await harness.run_until_quiet(4000):
+            raise TestFailure(f"d {delay}: traffic did not drain")
+        if state["cut"] is not None:
+            raise TestFailure(f"d {delay}: the cut TLP was never sent")
+        if watch.waiting or watch.worst() > ack_limit_cycles(harness):
+            late.append(f"d {delay}: {len(watch.waiting)} unanswered, worst {watch.worst()} cycles")
+            watch.waiting = []
+        watch.latencies = []
+    await finish(harness, 4000)
+    harness.check_events(bad_tlp=0, rx_err=harness.mac.expected["rx_err"])
+    if late:
+        raise TestFailure(f"ACK or NAK later than {ack_limit_cycles(harness)} cycles: " + "; ".join(late[:6]))
+
+
 @cocotb.test()
 async def replay_timer_limit(dut):
     """The replay starts 24,000 to 31,000 symbol times after the last TLP

@@ -30,6 +30,8 @@ TESTS = [
     "replay_buffer_at_line_rate",
     "transmit_one_tlp_per_beat",
     "ack_latency_by_mps",
+    "ack_after_bursts",
+    "nak_after_good_write",
     "replay_timer_limit",
     "replay_waits_for_retrain",
     "replay_retrain_not_shown",
