@@ -28,6 +28,7 @@ module cs_dll_chk #(
     input wire            dll_ing_eop,
     input wire [W*32-1:0] dll_ing_data,
     input wire [  CW-1:0] dll_ing_cnt,
+    input wire            dll_ing_bad,
     input wire            ing_dll_ready,
     input wire            dll_fo_rd_valid,
     input wire            dll_fo_rd_sop,
@@ -260,9 +261,10 @@ module cs_dll_chk #(
   a_fo_rd_done_between :
   assert property (@(posedge clk) disable iff (!rst_n || !$sampled(reset_seen)) dll_fo_rd_done |-> fo_reading && !fo_open && !dll_fo_rd_valid);
 
-  // beat sizes of the receive stream
+  // beat sizes of the receive stream, where a TLP cut right behind its
+  // sequence dword ends bad in an empty first beat
   a_ing_first_beat_cnt :
-  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(reset_seen)) dll_ing_valid && dll_ing_sop |-> dll_ing_eop ? dll_ing_cnt != 0 && dll_ing_cnt < W : dll_ing_cnt == W - 1);
+  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(reset_seen)) dll_ing_valid && dll_ing_sop |-> dll_ing_eop ? (dll_ing_cnt != 0 || dll_ing_bad) && dll_ing_cnt < W : dll_ing_cnt == W - 1);
 
   a_ing_later_beat_cnt :
   assert property (@(posedge clk) disable iff (!rst_n || !$sampled(reset_seen)) dll_ing_valid && !dll_ing_sop |-> dll_ing_eop ? dll_ing_cnt <= W : dll_ing_cnt == W);

@@ -371,10 +371,11 @@ class DllHarness:
         full = self.width - 1 if sop else self.width
         if not eop and count != full:
             self.fail(f"ingress: cnt {count} before the last beat, {full} expected")
-        if count > full or (sop and count == 0):
+        # only a TLP cut right behind its sequence dword ends in an empty first beat
+        if count > full or (sop and count == 0 and not self._read("dll_ing_bad")):
             self.fail(f"ingress: cnt {count}")
         self.ing_open.extend((data >> (32 * i)) & 0xFFFFFFFF for i in range(count))
-        if eop and count == 0 and stream_dwords(self.ing_open[0]) == len(self.ing_open):
+        if eop and count == 0 and self.ing_open and stream_dwords(self.ing_open[0]) == len(self.ing_open):
             self.fail("ingress: empty last beat of a TLP as long as its header says")
         if eop:
             body = dwords_to_bytes(self.ing_open)

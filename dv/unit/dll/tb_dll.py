@@ -300,6 +300,43 @@ async def receiver_error_cut_tlp(dut):
     harness.check_events(bad_tlp=shadow["bad_tlp"] - 1, rx_err=harness.mac.expected["rx_err"])
 
 
+@cocotb.test()
+async def receiver_error_after_sequence(dut):
+    """A TLP cut right behind its sequence dword, so that its last beat holds
+    the sequence dword and a wrong LCRC with EDB and rx_err, reaches the
+    ingress as an empty bad first beat. It is dropped and NAKed, counts as the
+    Receiver Error alone, and its replay is delivered."""
+    harness = await link_ready(dut, seed=79, partner=dict(credits=INFINITE, ack_latency=16))
+    traffic = Traffic(79)
+    for _ in range(12):
+        harness.send_partner(traffic.write(16))
+    done = {"cut": False}
+    account = harness.mac._account_rx
+
+    def account_rx(packet):
+        if packet.tag == "cut":
+            harness.rx_err_pending = 1
+        account(packet)
+
+    def cut(packet):
+        if packet.is_tlp and packet.dwords[0] >> 16 & 0xFFF == 5 and not done["cut"]:
+            done["cut"] = True
+            return [Packet("tlp", packet.dwords[:1] + [0x12345678], edb=True, tag="cut")]
+        return [packet]
+
+    harness.mac._account_rx = account_rx
+    harness.mac.rx_faults.hook = cut
+    await finish(harness, 10000)
+    if not done["cut"]:
+        raise TestFailure("the TLP with sequence 5 was never sent")
+    if not any(kind == 0x10 and seq == 4 for kind, seq in harness.mac.switch_acknak):
+        raise TestFailure("switch sent no NAK with sequence 4")
+    dropped = 1 + harness.mac.shadow.counters["out_of_sequence"]
+    if harness.ing_bad != dropped:
+        raise TestFailure(f"{harness.ing_bad} TLPs dropped at the ingress, expected {dropped}")
+    harness.check_events(bad_tlp=0, rx_err=harness.mac.expected["rx_err"])
+
+
 async def drop_acks(dut, seed, timeouts):
     """Drop every ACK and NAK toward the switch until it has timed out
     `timeouts` times, then let them through."""

@@ -39,6 +39,7 @@ TESTS = [
     "replay_table_single_error",
     "replay_table_double_error",
     "receiver_error_cut_tlp",
+    "receiver_error_after_sequence",
     "replay_ram_header_double_error",
     "replay_timer_restarts_in_replay",
     "paused_stream_latency",
