@@ -54,9 +54,13 @@ The Ack latency defaults are the limits of the PCI Express Base
 Specification, Revision 4.0, section 3.6.3.1, for 8.0 GT/s and higher rates,
 at x8 and x16. One cycle of 2.5 ns is five symbol times at 16.0 GT/s. The
 limit is measured from the last symbol of the TLP at the receive MAC
-interface to the first symbol of the ACK at the transmit MAC interface, so the
-ACK timer runs for ACK_LAT / 5 minus ACK_PIPE cycles. The limit in force
-follows ``cfg_dll_mps`` (the Max_Payload_Size field of the port's Device
+interface to the first symbol of the ACK at the transmit MAC interface. The
+ACK may also wait behind a TLP that the transmitter has just started, for the
+beats of a TLP of the max payload size with a 4-dword header and a digest,
+plus four cycles (see Transmit path). The ACK timer therefore runs for
+ACK_LAT / 5 minus ACK_PIPE minus that wait, which is 15, 21 and 13 cycles at
+128, 256 and 512 bytes on x8 and 12, 16 and 17 cycles on x16. The limit in
+force follows ``cfg_dll_mps`` (the Max_Payload_Size field of the port's Device
 Control register). An encoding above 512 bytes is treated as 512 bytes.
 
 A port that supports 16.0 GT/s must use the simplified REPLAY_TIMER limit of
@@ -276,8 +280,9 @@ through a TLP and the pipeline stalls as a whole, no gap opens inside a TLP.
 
 One DLLP per beat goes into the first whole segment of the beat that is
 free. When a DLLP has waited three cycles, the next TLP start is moved one
-segment back to make room. ACK and NAK come first, then InitFC in DL_Init,
-then UpdateFC.
+segment back to make room. Where that leaves no whole segment in the beat, the
+start is held for a cycle and the DLLP leads the next beat. ACK and NAK come
+first, then InitFC in DL_Init, then UpdateFC.
 
 Replay buffer
 -------------

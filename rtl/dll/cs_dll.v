@@ -185,9 +185,17 @@ module cs_dll #(
 
   localparam integer S = W / 4;
   localparam integer SYM_PER_CYCLE = 5;
-  localparam integer ACK_LIMIT_128 = ACK_LAT_128 / SYM_PER_CYCLE - ACK_PIPE;
-  localparam integer ACK_LIMIT_256 = ACK_LAT_256 / SYM_PER_CYCLE - ACK_PIPE;
-  localparam integer ACK_LIMIT_512 = ACK_LAT_512 / SYM_PER_CYCLE - ACK_PIPE;
+
+  // The timer stops short by the longest wait of an ACK in the packer: the
+  // beats of a full-size TLP just started, three cycles before the ACK moves
+  // the next TLP start, and one cycle for a start held to the next beat.
+  localparam integer DLLP_WAIT = 4;
+  localparam integer ACK_WAIT_128 = (CS_HDR_MAX_DW + 1 + 32 + W - 1) / W + DLLP_WAIT;
+  localparam integer ACK_WAIT_256 = (CS_HDR_MAX_DW + 1 + 64 + W - 1) / W + DLLP_WAIT;
+  localparam integer ACK_WAIT_512 = (CS_HDR_MAX_DW + 1 + 128 + W - 1) / W + DLLP_WAIT;
+  localparam integer ACK_LIMIT_128 = ACK_LAT_128 / SYM_PER_CYCLE - ACK_PIPE - ACK_WAIT_128;
+  localparam integer ACK_LIMIT_256 = ACK_LAT_256 / SYM_PER_CYCLE - ACK_PIPE - ACK_WAIT_256;
+  localparam integer ACK_LIMIT_512 = ACK_LAT_512 / SYM_PER_CYCLE - ACK_PIPE - ACK_WAIT_512;
   localparam integer ACK_LIMIT_MAX = (ACK_LIMIT_256 > ACK_LIMIT_512) ? ACK_LIMIT_256 : ACK_LIMIT_512;
   localparam integer ACK_TIMER_W = $clog2(ACK_LIMIT_MAX + 1);
   localparam integer RXF_SEGS = 3 * (2 * RX_HDR_CAP + RX_DATA_CAP) + 2 * S;

@@ -246,6 +246,7 @@ module cs_dll_tx #(
   reg [POS_W-1:0] ck_pos;
   reg [POS_W-1:0] ck_end;
   reg [POS_W-1:0] pb_round;
+  reg ck_hold;
   reg ck_accept;
   reg [M*CS_DW_BITS-1:0] mg_data;
   reg [M-1:0] mg_valid;
@@ -279,12 +280,18 @@ module cs_dll_tx #(
     // placement, a start at a segment boundary and never two in one beat
     pb_round = (pb_fill_q + ROUND_UP) & SEG_MASK;
     ck_pos = pb_fill_q;
+    ck_hold = 1'b0;
     if (px_sop) begin
       ck_pos = pb_round;
       if (tx_dllp_req && pk_wait_q == 2'd3) ck_pos = pb_round + SEG_POS;
       if (ck_pos > BEAT_POS || (pb_sop0_q && ck_pos < BEAT_POS)) ck_pos = BEAT_POS;
     end
-    ck_accept = px_valid && out_free && pb_fill_q < BEAT_POS && !tx_flush;
+
+    // A start that a waiting DLLP would push into the next beat, with no
+    // segment left for the DLLP in this one, is held for a cycle, so the
+    // DLLP leads the next beat instead of waiting behind the whole TLP.
+    if (px_sop && tx_dllp_req && pk_wait_q == 2'd3 && pb_round + SEG_POS > BEAT_POS) ck_hold = 1'b1;
+    ck_accept = px_valid && out_free && pb_fill_q < BEAT_POS && !tx_flush && !ck_hold;
     ck_end    = ck_accept ? ck_pos + ck_len : pb_fill_q;
 
     // pending dwords, then the chunk behind them

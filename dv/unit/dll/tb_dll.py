@@ -386,6 +386,13 @@ SYMBOLS_PER_CYCLE = 5
 ACK_PIPE = 10
 
 
+def ack_wait(width, mps):
+    """Cycles the ACK timer leaves for a DLLP to wait behind a TLP of the max
+    payload size: its beats with a 4-dword header and a digest, three cycles
+    before the DLLP moves a TLP start and one for a start held a beat."""
+    return -(-(4 + 1 + (32 << mps)) // width) + 4
+
+
 @cocotb.test()
 async def ack_latency_by_mps(dut):
     harness = await link_ready(dut, seed=71, partner=dict(credits=INFINITE))
@@ -421,7 +428,7 @@ async def ack_latency_by_mps(dut):
         if latency * SYMBOLS_PER_CYCLE > limit:
             raise TestFailure(f"ACK after {latency} cycles at encoding {mps}, limit {limit} symbol times")
         # every ACK waits for the timer, the first one after the link came up included
-        if limit // SYMBOLS_PER_CYCLE - min(measured) > ACK_PIPE:
+        if limit // SYMBOLS_PER_CYCLE - min(measured) > ACK_PIPE + ack_wait(harness.width, mps):
             raise TestFailure(f"ACK after {min(measured)} cycles at encoding {mps}, far below the {limit} "
                               "symbol limit")
     dut._log.info("ACK latency in cycles by max payload size encoding %s", latencies)
@@ -536,6 +543,57 @@ async def nak_after_good_write(dut):
     harness.check_events(bad_tlp=0, rx_err=harness.mac.expected["rx_err"])
     if late:
         raise TestFailure(f"ACK or NAK later than {ack_limit_cycles(harness)} cycles: " + "; ".join(late[:6]))
+
+
+@cocotb.test()
+async def ack_latency_behind_full_tlps(dut):
+    """The ACK meets the Ack latency limit while the switch sends back-to-back
+    TLPs of the Max Payload Size with tx_ready always high. The partner's TLPs
+    are spread over every phase of the transmit stream."""
+    harness = await link_ready(dut, seed=76, partner=dict(credits=INFINITE), mac=dict(tx_rate=None))
+    traffic = Traffic(76)
+    state = {"end": None, "size": 0}
+
+    def feed(h):
+        while len(h.egr_queue) < 4:
+            h.send_egress(traffic.write(state["size"], header4=True))
+
+    def watch(h):
+        if len(h.mac.delivered_expected) > state["count"]:
+            state["count"] = len(h.mac.delivered_expected)
+            state["end"] = h.cycle
+
+    harness.watchers.append(feed)
+    latencies = {}
+    for mps, limit in enumerate(ACK_LATENCY_SYMBOLS[harness.width]):
+        state["size"] = 128 << mps
+        harness.mps = mps
+        harness._write("cfg_dll_mps", mps)
+        await harness.run(64)
+        beats = (state["size"] // 4 + 6) // harness.width + 1
+        measured = []
+        for delay in range(2 * beats + 2):
+            state["count"] = len(harness.mac.delivered_expected)
+            state["end"] = None
+            acks = len(harness.mac.switch_acknak)
+            harness.watchers.append(watch)
+            harness.send_partner(traffic.write(4))
+            if not await harness.run(400, until=lambda h: len(h.mac.switch_acknak) > acks):
+                raise TestFailure(f"no ACK within 400 cycles at max payload size encoding {mps}")
+            harness.watchers.remove(watch)
+            if state["end"] is None:
+                raise TestFailure("ACK seen before the TLP was sent")
+            measured.append(harness.cycle - 1 - state["end"])
+            await harness.run(delay)
+        latencies[mps] = max(measured)
+    harness.watchers.remove(feed)
+    dut._log.info("ACK latency in cycles behind full TLPs by max payload size encoding %s", latencies)
+    late = [f"{latencies[mps]} cycles at encoding {mps} (limit {limit} symbol times)"
+            for mps, limit in enumerate(ACK_LATENCY_SYMBOLS[harness.width])
+            if latencies[mps] * SYMBOLS_PER_CYCLE > limit]
+    if late:
+        raise TestFailure("ACK late behind full TLPs: " + ", ".join(late))
+    await finish(harness, 20000)
 
 
 @cocotb.test()
@@ -1909,3 +1967,4 @@ async def link_loss_asks_no_link_down(dut):
     harness.watchers.remove(watch)
     if raised:
         raise TestFailure(f"link-down request in cycles {raised[:5]} after the link fell")
+

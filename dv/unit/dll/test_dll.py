@@ -32,6 +32,7 @@ TESTS = [
     "ack_latency_by_mps",
     "ack_after_bursts",
     "nak_after_good_write",
+    "ack_latency_behind_full_tlps",
     "replay_timer_limit",
     "replay_waits_for_retrain",
     "replay_retrain_not_shown",
