@@ -351,7 +351,8 @@ a_commit_not_above_accepted   a commit only with a TLP accepted and not yet
 a_ing_held                    an ingress beat is held until taken
 a_ing_sop_outside_tlp         ``sop`` exactly on the first beat of a TLP
 a_ing_first_beat_cnt          a first beat carries W - 1 dwords, or 1 to
-                              W - 1 when it is also the last
+                              W - 1 when it is also the last, or none when
+                              it also ends a bad TLP
 a_ing_later_beat_cnt          a later beat carries W dwords, or 0 to W when
                               it is the last
 ============================  ===============================================
