@@ -290,9 +290,10 @@ starts contained and stays so until software releases it.
 At reset the containment policy of every slot is the one drawer firmware
 expects. A released slot is contained again by link loss, a malformed or
 poisoned TLP, or any other unmasked uncorrectable error of its downstream
-bridge (an Uncorrectable Internal Error included). An Unsupported Request or
-ACS Violation that the switch answers to the slot's own request is logged
-but leaves the slot live unless software sets TRIG_REQ in SLOT_CTL.
+bridge (an Uncorrectable Internal Error included). An Unsupported Request,
+ACS Violation or Completer Abort that the switch answers to the slot's own
+request is logged but leaves the slot live unless software sets TRIG_REQ in
+SLOT_CTL.
 
 While ``presetn`` alone is asserted, the core keeps switching. An APB write
 whose request had crossed into the core before ``presetn`` was asserted is

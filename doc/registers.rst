@@ -342,7 +342,7 @@ offset   register         field          bits   access  reset      meaning
 030h     HP_DEBOUNCE      CYCLES         20:0   RW      186A00h    stable cycles before presence, MRL or button takes a new level
 040h+4k  SLOT_CTL[k]      TRIG           3:0    RW      Fh         containment triggers: link loss, malformed, poisoned, uncorrectable
 040h+4k  SLOT_CTL[k]      CPL_CA         4      RW      0          synthesized completion status: 0 UR, 1 CA
-040h+4k  SLOT_CTL[k]      TRIG_REQ       5      RW      0          the uncorrectable trigger also takes UR and ACS Violation
+040h+4k  SLOT_CTL[k]      TRIG_REQ       5      RW      0          the uncorrectable trigger also takes UR, ACS Violation and CA
 040h+4k  SLOT_CTL[k]      RELEASE        8      W1P     0          release the slot
 040h+4k  SLOT_CTL[k]      QUIESCE        9      W1P     0          quiesce the slot
 060h+4k  SLOT_STS[k]      CONTAINED      0      RO      1          contained
@@ -371,9 +371,9 @@ only, so one register holds the policy and the commands of a slot.
 
 The uncorrectable trigger (TRIG bit 3) takes every unmasked uncorrectable
 error logged in the slot's downstream bridge, an Uncorrectable Internal Error
-included, except Unsupported Request and ACS Violation. Those two are the
-switch's own answers to the slot's requests, and they take part in the
-trigger only while TRIG_REQ is set. At reset a slot is therefore contained by
+included, except Unsupported Request, ACS Violation and Completer Abort.
+Those three are the switch's own answers to the slot's requests, and they
+take part in the trigger only while TRIG_REQ is set. At reset a slot is therefore contained by
 link loss, a malformed or poisoned TLP and any other unmasked uncorrectable
 error, and not by a request that the switch refuses.
 

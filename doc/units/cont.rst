@@ -27,9 +27,9 @@ drained from the next one.
 A trigger contains a slot when the slot's policy enables it. The four trigger
 bits of a slot are, from bit 0: link loss, malformed TLP, poisoned TLP
 received, and uncorrectable error. They are event pulses from the error unit.
-The error unit raises the uncorrectable bit for Unsupported Request and ACS
-Violation only while TRIG_REQ of the slot's SLOT_CTL (``cfg_err_req_trig``) is
-set, which it is not at reset, so the switch's own answers to a slot's
+The error unit raises the uncorrectable bit for Unsupported Request, ACS
+Violation and Completer Abort only while TRIG_REQ of the slot's SLOT_CTL
+(``cfg_err_req_trig``) is set, which it is not at reset, so the switch's own answers to a slot's
 requests do not contain the slot by default.
 
 A change of the synchronized presence input ``hp_slot_present`` in either

@@ -62,8 +62,10 @@ Containment triggers
 ``err_cont_trigger`` bit ``4k + t`` pulses for slot k three cycles after the
 event (after the Surprise Down delay below for t = 0): t = 0 for Surprise Down, 1 for Malformed TLP, 2 for Poisoned TLP
 Received, 3 for any uncorrectable error that the slot's AER mask leaves
-unmasked. Unsupported Request and ACS Violation count for t = 3 only while the
-slot's ``cfg_err_req_trig`` (TRIG_REQ of SLOT_CTL) is set. ``cs_cont``
+unmasked. Unsupported Request, ACS Violation and Completer Abort, which a
+slot's bridge logs only for the switch's own answers to the slot's requests,
+count for t = 3 only while the slot's ``cfg_err_req_trig`` (TRIG_REQ of
+SLOT_CTL) is set. ``cs_cont``
 applies the SLOT_CTL trigger enables.
 
 Uncorrectable internal errors
@@ -185,6 +187,9 @@ containment_triggers             link loss, malformed and poisoned triggers with
                                  an upstream port, and no Surprise Down or trigger
                                  while containment or Link Disable holds the link
                                  down
+own_request_answers              Unsupported Request, ACS Violation and Completer          pass
+                                 Abort of a slot logged without a trigger, and with
+                                 the uncorrectable trigger once TRIG_REQ is set
 buffer_counts_and_slot_messages  buffer totals growing by up to 12 a cycle with queue      pass
                                  events in the same cycle, per-slot message counters,
                                  SP_STS and the upstream bridge's Corrected Internal

@@ -76,7 +76,9 @@ module cs_err_aer #(
   localparam integer CE_W = CS_AER_CE_W;
   localparam [UE_W-1:0] UR_BIT = {{(UE_W - 1) {1'b0}}, 1'b1} << CS_EVT_UR;
   localparam [UE_W-1:0] ACS_BIT = {{(UE_W - 1) {1'b0}}, 1'b1} << CS_EVT_ACS;
-  localparam [UE_W-1:0] REQ_ERRORS = UR_BIT | ACS_BIT;
+  localparam [UE_W-1:0] CA_BIT = {{(UE_W - 1) {1'b0}}, 1'b1} << CS_EVT_CPL_ABORT;
+  // errors of the switch's own answers to a slot's requests
+  localparam [UE_W-1:0] REQ_ERRORS = UR_BIT | ACS_BIT | CA_BIT;
 
   reg [UE_W-1:0] ue_sts_q;
   reg [UE_W-1:0] ue_mask_q;

@@ -8,8 +8,12 @@ from unit.cfg.periph_env import (
 
 EVT_SURPRISE_DOWN = 5
 EVT_POISONED = 12
+EVT_CPL_ABORT = 15
 EVT_MALFORMED = 18
 EVT_UR = 20
+EVT_ACS = 21
+SLOT_CTL = 0x200 + 0x040
+TRIG_REQ = 1 << 5
 LINK_BITS = (32, 38, 39, 40, 44)
 COR_BITS = (32, 38, 39, 40, 44, 45, 46)
 EVT_REPLAY, EVT_SBE, EVT_DBE, EVT_STALE, EVT_UNDERRUN = 48, 49, 50, 51, 52
@@ -325,6 +329,40 @@ async def containment_triggers(dut):
     assert seen == []
     assert await cfg_read(env, 1 + 4, 65) == status_before
     assert not await cfg_read(env, 1 + 6, 65) >> EVT_SURPRISE_DOWN & 1
+
+
+@cocotb.test()
+async def own_request_answers(dut):
+    """Unsupported Request, ACS Violation and Completer Abort that a slot's
+    ingress answers to the slot's own request are logged in its bridge and
+    raise the uncorrectable trigger only while TRIG_REQ of the slot is set."""
+    env, model = await setup(dut, 46)
+    slot = 2
+    seen = []
+
+    async def watch():
+        while True:
+            await RisingEdge(dut.clk)
+            value = int(dut.err_cont_trigger.value)
+            if value:
+                seen.append(value)
+
+    watcher = cocotb.start_soon(watch())
+    for bit in (EVT_UR, EVT_ACS, EVT_CPL_ABORT):
+        await pulse(dut, "ing", 2 + slot, [bit])
+        await env.cycles(8)
+        status = await cfg_read(env, 1 + slot, 65)
+        assert status >> bit & 1, f"bit {bit} not logged, Uncorrectable Status {status:#x}"
+    assert seen == [], f"triggers {[hex(value) for value in seen]} without TRIG_REQ"
+
+    _, err = await env.apb(True, SLOT_CTL + 4 * slot, 0xF | TRIG_REQ)
+    assert err == 0
+    for bit in (EVT_UR, EVT_ACS, EVT_CPL_ABORT):
+        seen.clear()
+        await pulse(dut, "ing", 2 + slot, [bit])
+        await env.cycles(8)
+        assert seen == [1 << (4 * slot + 3)], f"bit {bit} with TRIG_REQ gave {[hex(value) for value in seen]}"
+    watcher.cancel()
 
 
 @cocotb.test()
