@@ -280,8 +280,10 @@ released through a two-stage synchronizer in its own clock domain.
 While ``rst_n`` is asserted, every port holds its link in DL_Inactive
 (``*_dl_down`` high, ``*_tx_valid`` low), receive beats are ignored, every slot
 has ``ds_link_disable`` high and ``ds_perst_n`` low, and an APB access
-completes with ``pslverr`` high and ``prdata`` zero. The free lists of the
-shared buffer are ready when the core leaves reset, and a port whose
+completes with ``pslverr`` high and ``prdata`` zero. The APB side sees the
+release two ``clk`` cycles and four ``pclk`` edges after it, and an access
+that starts before then also completes with ``pslverr`` high. The free lists
+of the shared buffer are ready when the core leaves reset, and a port whose
 ``*_link_up`` is high leaves DL_Inactive four cycles after ``rst_n`` is
 released, so a receive beat in the first cycle after the release is ignored
 and the link comes up only through the normal InitFC exchange. Every slot

@@ -18,8 +18,9 @@ transfer, and waits for the acknowledge to fall before it accepts the next
 transfer. Reads carry zero strobes.
 
 On the core side a second state machine accepts a request when the
-synchronized ``req`` is high, the synchronized out-of-reset flag of the APB
-side is high, and it has seen ``req`` low at least once since its own reset.
+synchronized ``req`` is high, the synchronized ``alive`` flag of the APB side
+is high, and it has seen ``alive`` low at least once since its own reset.
+``alive`` is high while the APB side is out of reset and sees the core up.
 It copies the held payload, presents it to ``cs_cfg`` until ``cfg_apb_done``,
 stores the result, raises the acknowledge, and lowers it when ``req`` falls.
 A third flag, ``held``, is high from the acceptance until the acknowledge
@@ -38,21 +39,33 @@ state     APB side (``pclk``)    core side (``clk``)
 Resets
 ------
 
-``rst_n`` reaches the ``pclk`` domain through ``cs_rst_sync``, so its
-assertion is seen at once and its release two ``pclk`` edges later. While it
-is seen, the APB side answers every transfer with PSLVERR and abandons a
-request that waits for the core. The core side resets its acknowledge, so the
-APB side finds it low when it next looks. The synchronizer of ``req`` resets
-to one, and the core side waits to see ``req`` low before it arms, so a
-request that was raised before the core reset is never executed after it.
+``rst_n`` clears ``cs_rst_sync`` (``u_core_up``) in the ``pclk`` domain
+asynchronously, so a pulse of any length is caught, and its output passes a
+``cs_sync`` (``u_core_up_sync``) before any state reads it. The APB side
+therefore sees the core reset on the second ``pclk`` edge after ``rst_n``
+falls and its release on the fourth edge after ``rst_n`` rises, and every
+flop sees the same value. While the core is seen in reset, the APB side
+answers every transfer with PSLVERR and zero data and abandons a request that
+waits for the core. A transfer that starts in the two cycles before the reset
+is seen raises ``req`` and is abandoned like that. The core side resets its
+acknowledge, so the APB side finds it low when it next looks.
 
-``presetn`` resets the APB state machine, ``req`` and the out-of-reset flag.
+The synchronizer of ``alive`` resets to one, and the core side arms only
+once it has seen ``alive`` low. The APB side drops ``alive`` and ``req`` on
+the same edge when it sees the core reset, and raises ``req`` again only
+with ``alive`` high, so a request raised before the core reset, or after a
+short one that the APB side had not yet seen, is never executed. The read data and error that the core side returns have no
+reset, so a core reset in the cycle the APB side takes them cannot change
+them.
+
+``presetn`` resets the APB state machine, ``req`` and ``alive``.
 The payload registers are not reset, so a request that the core has already
 accepted keeps its payload and completes whole, and one that it has not
-accepted is no longer offered. After the release the APB side waits six
-``pclk`` cycles, long enough for a request that the core took during a short
-reset to show on ``held``, and then until ``held`` and the acknowledge are
-low before it raises a new request. Without that wait a ``presetn`` pulse
+accepted is no longer offered. After the release the APB side answers no
+transfer for six ``pclk`` cycles, long enough for a request that the core
+took during a short reset to show on ``held`` and for the state of the core
+reset to cross, and then waits until ``held`` and the acknowledge are low
+before it raises a new request. Without that wait a ``presetn`` pulse
 shorter than the core's access let the next transfer take the answer of the
 access still in the core.
 
@@ -109,6 +122,15 @@ short_presetn_during_access       a 3.3 ns ``presetn`` while the core holds a   
 short_rst_n_during_request        a 1 ns ``rst_n`` just after the request rises,    pass
                                   at ``pclk`` 11.1 ns: PSLVERR, and the core
                                   executes nothing after the release
+access_at_core_reset_edge         ``rst_n`` 100 ps before the edge that samples a   pass
+                                  write's setup phase, with ``req_q`` set as the
+                                  request branch sets it: PSLVERR, and the next
+                                  two reads after the release complete within 20
+                                  wait states
+request_after_short_core_reset    a 2 ns ``rst_n`` ending 8 ns before the edge      pass
+                                  that samples a write's setup phase: PSLVERR,
+                                  the core executes nothing, and the register
+                                  keeps its reset value
 one_bit_outputs_after_reset       a write and then a read to an error register,     pass
                                   each followed by both resets; every one-bit
                                   output of ``cs_apb`` and ``cs_cfg`` is the

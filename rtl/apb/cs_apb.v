@@ -76,6 +76,7 @@ module cs_apb (
   reg  [  CS_REG_BE_W-1:0] hold_strb_q;
   wire                     ack_sync;
   wire                     held_sync;
+  wire                     core_up_async;
   wire                     core_up;
   reg  [     SETTLE_W-1:0] settle_q;
   reg                      ack_q;
@@ -83,11 +84,20 @@ module cs_apb (
   reg  [     CS_REG_W-1:0] core_rdata_q;
   reg                      core_err_q;
 
-  // the core reset reaches the apb side asynchronously, so even a short pulse is seen
+  // The core reset clears u_core_up asynchronously, so even a short pulse is
+  // seen. Its output falls between pclk edges, so it passes a second
+  // synchronizer before any state takes it.
   cs_rst_sync u_core_up (
       .clk      (pclk),
       .rst_in_n (rst_n),
-      .rst_out_n(core_up)
+      .rst_out_n(core_up_async)
+  );
+
+  cs_sync u_core_up_sync (
+      .clk   (pclk),
+      .rst_n (presetn),
+      .sync_d(core_up_async),
+      .sync_q(core_up)
   );
 
   cs_sync u_ack_sync (
@@ -116,11 +126,11 @@ module cs_apb (
       prdata   <= {CS_REG_W{1'b0}};
       pslverr  <= 1'b0;
     end else begin
-      alive_q <= 1'b1;
+      alive_q <= core_up;
       if (!settled) settle_q <= settle_q - 1'b1;
       case (pstate_q)
         P_IDLE: begin
-          if (psel && !core_up) begin
+          if (psel && settled && !core_up) begin
             prdata   <= {CS_REG_W{1'b0}};
             pslverr  <= 1'b1;
             pstate_q <= P_RESP;
@@ -170,17 +180,17 @@ module cs_apb (
   wire               req_sync;
   wire               alive_sync;
 
-  cs_sync #(
-      .WIDTH      (1),
-      .RESET_VALUE(1'b1)
-  ) u_req_sync (
+  cs_sync u_req_sync (
       .clk   (clk),
       .rst_n (rst_n),
       .sync_d(req_q),
       .sync_q(req_sync)
   );
 
-  cs_sync u_alive_sync (
+  cs_sync #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b1)
+  ) u_alive_sync (
       .clk   (clk),
       .rst_n (rst_n),
       .sync_d(alive_q),
@@ -196,11 +206,9 @@ module cs_apb (
       ack_q         <= 1'b0;
       held_q        <= 1'b0;
       apb_cfg_valid <= 1'b0;
-      core_err_q    <= 1'b0;
-      core_rdata_q  <= {CS_REG_W{1'b0}};
       apb_cfg_write <= 1'b0;
     end else begin
-      if (!req_sync) armed_q <= 1'b1;
+      if (!alive_sync) armed_q <= 1'b1;
       if (accept) apb_cfg_write <= hold_write_q;
       case (cstate_q)
         C_IDLE: begin
@@ -213,8 +221,6 @@ module cs_apb (
         C_BUSY: begin
           if (cfg_apb_done) begin
             apb_cfg_valid <= 1'b0;
-            core_rdata_q  <= cfg_apb_rdata;
-            core_err_q    <= cfg_apb_err;
             ack_q         <= 1'b1;
             cstate_q      <= C_ACK;
           end
@@ -235,6 +241,16 @@ module cs_apb (
       apb_cfg_addr  <= hold_addr_q;
       apb_cfg_wdata <= hold_wdata_q;
       apb_cfg_strb  <= hold_strb_q;
+    end
+  end
+
+  // The result is read on pclk once the acknowledge has crossed. It has no
+  // reset, so a core reset in the same pclk cycle cannot change it under
+  // that read.
+  always @(posedge clk) begin
+    if (cstate_q == C_BUSY && cfg_apb_done) begin
+      core_rdata_q <= cfg_apb_rdata;
+      core_err_q   <= cfg_apb_err;
     end
   end
 

@@ -215,6 +215,79 @@ async def short_rst_n_during_request(dut):
 
 
 @cocotb.test()
+async def access_at_core_reset_edge(dut):
+    """rst_n falls 100 ps before the pclk edge that samples the setup phase
+    of a write. A flop that samples the core-up flag at that edge can still
+    see it high, so req_q is given the value of the request branch whatever
+    the other flops took. The write ends with PSLVERR and is not applied,
+    and the next two reads after the release complete within a few wait
+    states."""
+    pclk_ns = 11.1
+    env, _ = await setup(dut, 29, pclk_ns=pclk_ns)
+    await RisingEdge(dut.pclk)
+    dut.psel.value = 1
+    dut.penable.value = 0
+    dut.pwrite.value = 1
+    dut.paddr.value = CT_EN
+    dut.pwdata.value = 0x3FF
+    dut.pstrb.value = 0xF
+    await Timer(int(pclk_ns * 1000) - 100, unit="ps")
+    dut.rst_n.value = 0
+    await RisingEdge(dut.pclk)
+    dut.u_apb.req_q.value = 1
+    dut.penable.value = 1
+    rdata, err = await apb_access_phase(dut, max_cycles=20)
+    assert err == 1 and rdata == 0, f"write in the core reset: error {err}, data {rdata:#x}"
+    await Timer(30, unit="ns")
+    dut.rst_n.value = 1
+    for _ in range(6):
+        await RisingEdge(dut.pclk)
+    for _ in range(2):
+        rdata, err = await env.apb(False, CT_EN, max_cycles=20)
+        assert (rdata, err) == (0, 0), f"CT_EN {rdata:#x}, error {err} after the reset"
+
+
+@cocotb.test()
+async def request_after_short_core_reset(dut):
+    """A 2 ns rst_n that ends 8 ns before the pclk edge sampling the setup
+    phase of a write. The APB side sees the reset only after that edge, so
+    it raises the request, but the core, out of reset by then, must not
+    execute it. The write ends with PSLVERR and CT_EN keeps its reset
+    value."""
+    pclk_ns = 11.1
+    env, _ = await setup(dut, 30, pclk_ns=pclk_ns)
+    executed = [0]
+
+    async def watch():
+        while True:
+            await RisingEdge(dut.clk)
+            executed[0] += int(dut.u_apb.apb_cfg_valid.value)
+
+    await RisingEdge(dut.pclk)
+    dut.psel.value = 1
+    dut.penable.value = 0
+    dut.pwrite.value = 1
+    dut.paddr.value = CT_EN
+    dut.pwdata.value = 0x3FF
+    dut.pstrb.value = 0xF
+    await Timer(1000, unit="ps")
+    dut.rst_n.value = 0
+    await Timer(2000, unit="ps")
+    dut.rst_n.value = 1
+    watcher = cocotb.start_soon(watch())
+    await RisingEdge(dut.pclk)
+    dut.penable.value = 1
+    rdata, err = await apb_access_phase(dut, max_cycles=20)
+    assert err == 1 and rdata == 0, f"write across the core reset: error {err}, data {rdata:#x}"
+    for _ in range(10):
+        await RisingEdge(dut.pclk)
+    watcher.cancel()
+    assert executed[0] == 0, "the core executed a write answered with PSLVERR"
+    rdata, err = await env.apb(False, CT_EN, max_cycles=20)
+    assert (rdata, err) == (0, 0), f"CT_EN {rdata:#x}, error {err} after the reset"
+
+
+@cocotb.test()
 async def config_and_apb_same_register(dut):
     env, model = await setup(dut, 24)
     grants = []
