@@ -393,26 +393,30 @@ both directions, are ``idle_latency`` in ``top_tests``.
 
 Resets (``top_reset``):
 
-======================  ================================================================
-test                    drives and checks
-======================  ================================================================
-core_reset_mid_traffic  ``rst_n`` under DMA: while it is asserted every ``dl_down`` is
-                        high, no ``tx_valid``, every slot disabled and in PERST#, APB
-                        ends with PSLVERR; a whole TLP on UP0 and DS0 in the first cycle
-                        after the release is ignored; APB at the first ``pclk`` edge
-                        after it ends with PSLVERR; enumeration and DMA again
-apb_reset_alone         ``presetn`` during an APB write under DMA: the write lands whole
-                        or not at all, the first access after the release is served, and
-                        the DMA never notices
-hot_reset_from_host     a hot reset received on UP0 under DMA reaches every slot on
-                        ``ds_hot_reset``; every bridge reads its reset values over APB
-                        except a sticky AER mask, the vendor-specific registers keep
-                        their values, every slot is contained; enumeration and DMA again
-secondary_bus_reset     Secondary Bus Reset of slot 1 under DMA of slots 0 and 2: only
-                        slot 1 sees ``ds_hot_reset``, configuration reads to it get
-                        Unsupported Request during and right after the reset, and after
-                        its release it serves again
-======================  ================================================================
+============================  ================================================================
+test                          drives and checks
+============================  ================================================================
+core_reset_mid_traffic        ``rst_n`` under DMA: while it is asserted every ``dl_down`` is
+                              high, no ``tx_valid``, every slot disabled and in PERST#, APB
+                              ends with PSLVERR; a whole TLP on UP0 and DS0 in the first cycle
+                              after the release is ignored; APB at the first ``pclk`` edge
+                              after it ends with PSLVERR; enumeration and DMA again
+apb_reset_alone               ``presetn`` during an APB write under DMA: the write lands whole
+                              or not at all, the first access after the release is served, and
+                              the DMA never notices
+presetn_release_synchronized  ``presetn`` released a third of a ``pclk`` cycle after an edge:
+                              the reset of the APB bridge's flops ends on the second ``pclk``
+                              edge after the release, and a read set up in the first cycle
+                              after it returns the register's value
+hot_reset_from_host           a hot reset received on UP0 under DMA reaches every slot on
+                              ``ds_hot_reset``; every bridge reads its reset values over APB
+                              except a sticky AER mask, the vendor-specific registers keep
+                              their values, every slot is contained; enumeration and DMA again
+secondary_bus_reset           Secondary Bus Reset of slot 1 under DMA of slots 0 and 2: only
+                              slot 1 sees ``ds_hot_reset``, configuration reads to it get
+                              Unsupported Request during and right after the reset, and after
+                              its release it serves again
+============================  ================================================================
 
 ``hot_reset_from_host_seed2`` repeats the hot reset test with its DMA and the
 cycle of the hot reset drawn from seed 2, in the long regression only.

@@ -2059,10 +2059,19 @@ module cs_switch #(
     end
   endgenerate
 
+  // apb reset
+  wire apb_rst_n;
+
+  cs_rst_sync u_apb_rst (
+      .clk      (pclk),
+      .rst_in_n (presetn),
+      .rst_out_n(apb_rst_n)
+  );
+
   // apb bridge
   cs_apb u_apb (
       .pclk         (pclk),
-      .presetn      (presetn),
+      .presetn      (apb_rst_n),
       .psel         (psel),
       .penable      (penable),
       .pwrite       (pwrite),

@@ -58,7 +58,9 @@ short one that the APB side had not yet seen, is never executed. The read data a
 reset, so a core reset in the cycle the APB side takes them cannot change
 them.
 
-``presetn`` resets the APB state machine, ``req`` and ``alive``.
+``presetn`` reaches the bridge through ``u_apb_rst``, a ``cs_rst_sync`` in
+``cs_switch``, so the APB flops leave reset together on the second ``pclk``
+edge after its release. It resets the APB state machine, ``req`` and ``alive``.
 The payload registers are not reset, so a request that the core has already
 accepted keeps its payload and completes whole, and one that it has not
 accepted is no longer offered. After the release the APB side answers no

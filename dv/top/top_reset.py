@@ -1,13 +1,13 @@
 import random
 
 import cocotb
-from cocotb.triggers import RisingEdge, with_timeout
+from cocotb.triggers import ReadOnly, RisingEdge, Timer, with_timeout
 from cocotbext.pcie.core.utils import PcieId
 
 from common.pcie_link import BeatPacker, make_tlp_packet
 from model.config import BRIDGE_CONTROL, VSEC, VSEC_AFFINITY, VSEC_MODE, VSEC_SLOT_CTL
 from model.tlp import make_mem_write
-from top.env import DS_DW, UP_DW
+from top.env import DS_DW, PCLOCK_NS, UP_DW, read_int
 from top.scenario import REFERENCE, SEED, bar, bring_up, config_status, enumerate_and_enable
 from top.top_config import SLOT_CONTAINED, VOLATILE, VSEC_SLOT_STS, VSEC_SP_EN, compare, offsets, register_map
 from top.traffic import HostRegions, dma_worker, run_workers
@@ -137,6 +137,35 @@ async def apb_reset_alone(dut):
         assert not isinstance(result, Exception), f"DMA during presetn: {result!r}"
     await env.drain()
     regions.report()
+    env.check()
+
+
+@cocotb.test(skip=REFERENCE)
+async def presetn_release_synchronized(dut):
+    """presetn released a third of a pclk cycle after an edge ends the reset
+    of the APB bridge's flops on the second pclk edge after the release, and
+    a read whose setup phase is the first pclk cycle after the release
+    returns the register's value."""
+    env = await bring_up(dut, "presetn_release_synchronized", modules=[0])
+    old = await env.apb_read(0, VSEC_AFFINITY)
+    await RisingEdge(dut.pclk)
+    dut.presetn.value = 0
+    for _ in range(4):
+        await RisingEdge(dut.pclk)
+    await Timer(round(PCLOCK_NS * 1000 / 3), "ps")
+    dut.presetn.value = 1
+    read = cocotb.start_soon(env.apb_raw(False, VSEC_AFFINITY))
+    levels = []
+    await ReadOnly()
+    levels.append(read_int(dut.u_apb.presetn))
+    for _ in range(2):
+        await RisingEdge(dut.pclk)
+        await ReadOnly()
+        levels.append(read_int(dut.u_apb.presetn))
+    assert levels == [0, 0, 1], f"reset of the APB flops at the release and the next two pclk edges: {levels}"
+    error, value = await read
+    assert not error and value == old, f"first read after presetn: error {error}, AFFINITY {value:#x}"
+    await env.drain()
     env.check()
 
 
