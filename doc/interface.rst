@@ -12,12 +12,14 @@ and registers of the top level, ``cs_switch``.
 Parameters
 ----------
 
-==============  =======  ====================================================
-parameter       default  meaning
-==============  =======  ====================================================
-NUM_SLOTS       8        downstream slots, 8 for the full build, 4 for layout
-SB_CELLS        4096     shared buffer cells of 64 bytes
-==============  =======  ====================================================
+==============  ==========  ====================================================
+parameter       default     meaning
+==============  ==========  ====================================================
+NUM_SLOTS       8           downstream slots, 8 for the full build, 4 for layout
+SB_CELLS        4096        shared buffer cells of 64 bytes
+PERST_CYCLES    40,000,000  ``clk`` cycles from slot power on to the release of
+                            PERST#, 100 ms at 400 MHz
+==============  ==========  ====================================================
 
 Ports
 -----

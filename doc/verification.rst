@@ -443,6 +443,9 @@ config_link_control              Retrain Link gives one ``retrain_req`` pulse; L
 config_link_status_trained       a slot whose MAC reports 5 GT/s x4 shows it in its bridge's
                                  Link Status, read by the host, and the other bridges show
                                  16 GT/s at their full width
+perst_release_delay              PERST# of an empty slot released exactly ``PERST_CYCLES``
+                                 cycles after its power comes on, with the 512 cycles that
+                                 the test builds give the top level
 config_slot_control              indicators, power and PERST# of an empty slot, Command
                                  Completed, the hot-plug interrupt as Assert_INTx and
                                  Deassert_INTx from the upstream bridge, Attention Button

@@ -1,6 +1,8 @@
 module cs_switch #(
     parameter integer NUM_SLOTS = 8,
-    parameter integer SB_CELLS_PER_BANK = 128
+    parameter integer SB_CELLS_PER_BANK = 128,
+    // slot power on to PERST# release, 100 ms at 400 MHz
+    parameter integer PERST_CYCLES = 40000000
 ) (
     clk,
     rst_n,
@@ -2027,7 +2029,8 @@ module cs_switch #(
 
   // hot-plug slot control
   cs_hp #(
-      .NUM_SLOTS(NUM_SLOTS)
+      .NUM_SLOTS   (NUM_SLOTS),
+      .PERST_CYCLES(PERST_CYCLES)
   ) u_hp (
       .clk             (clk),
       .rst_n           (core_rst_n),

@@ -61,10 +61,12 @@ bounce of a mechanical contact. Every debounced line counts the cycles its
 input has differed from its level in a 21-bit counter and takes the input once
 the count reaches the setting less one, so a setting lowered while a count
 runs ends that count at once. The setting is registered on its way to the
-counters, so a write takes effect one cycle late. The default of
-``PERST_CYCLES`` is far shorter than the specification's 100 ms, so the top
-level sets it for the real board. The unit tests use a ``PERST_CYCLES`` of 32
-and write 8 to HP_DEBOUNCE after reset.
+counters, so a write takes effect one cycle late. ``cs_switch`` passes its own
+``PERST_CYCLES`` to ``cs_hp``. The shipped builds keep its default of
+40,000,000 cycles, the 100 ms that the PCI Express Card Electromechanical
+Specification requires from stable power to the release of PERST#, and the
+top-level tests build it with 512. The unit tests use a ``PERST_CYCLES`` of
+32 and write 8 to HP_DEBOUNCE after reset.
 
 Interfaces
 ----------
@@ -100,7 +102,8 @@ Verification
 ``dv/unit/hp`` runs on the shared testbench of doc/units/cfg.rst, with
 HP_DEBOUNCE at 8. The reset value of HP_DEBOUNCE, a setting written over APB
 and a bouncing contact on the full switch are covered by the top-level test
-``presence_debounce`` (doc/verification.rst).
+``presence_debounce``, and the PERST# delay of the top level by
+``perst_release_delay`` (doc/verification.rst).
 
 ==========================  ========================================================  ======
 test                        what it checks                                            result

@@ -11,7 +11,9 @@ HERE = Path(__file__).resolve().parent
 # the four-slot build carries the bulk of the tests and the full build a
 # representative set; each file list holds its build's parameters
 FILELISTS = {"slots4": "rtl/cs_switch_slots4.f", "full": "rtl/cs_switch.f"}
-FULL_PARAMETERS = {"NUM_SLOTS": 8, "SB_CELLS_PER_BANK": 128}
+# PERST_CYCLES is cut from the 100 ms of the shipped default, so that a test
+# that powers a slot does not wait for it
+FULL_PARAMETERS = {"NUM_SLOTS": 8, "SB_CELLS_PER_BANK": 128, "PERST_CYCLES": 512}
 
 # a representative set for the full build, run in the long regression only;
 # every other test runs on the four-slot build only
@@ -217,6 +219,7 @@ def run(config, module, testcase, seed=1, long=False, case=None, simulator=None)
     figures.parent.mkdir(parents=True, exist_ok=True)
     figures.unlink(missing_ok=True)
     extra_env = {"CS_TRACE_DIR": str(trace_dir), "CS_NUM_SLOTS": str(settings["NUM_SLOTS"]),
+                 "CS_PERST_CYCLES": str(settings["PERST_CYCLES"]),
                  "CS_SEED": str(seed), "CS_LONG": "1" if long else "0", "CS_FIGURE_FILE": str(figures)}
     if case is not None:
         extra_env["CS_CASE"] = case

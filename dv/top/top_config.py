@@ -1,3 +1,5 @@
+import os
+
 import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge, with_timeout
 
@@ -51,6 +53,8 @@ PRESENCE_STATE = 1 << 22
 INDICATOR_ON, INDICATOR_BLINK, INDICATOR_OFF = 1, 2, 3
 INTERRUPT_STATUS = 1 << 19
 SHORT_DEBOUNCE = 16
+# power on to PERST# release of the build under test
+PERST_CYCLES = int(os.environ.get("CS_PERST_CYCLES", "0"))
 
 
 def register_map(slots):
@@ -384,6 +388,40 @@ async def config_link_status_trained(dut):
     data = env.rng.randbytes(64)
     await with_timeout(bar(env, 1).write(0x100, data), 50, "us")
     assert await with_timeout(bar(env, 1).read(0x100, 64), 50, "us") == data
+    await env.drain()
+    env.check()
+
+
+@cocotb.test(skip=REFERENCE)
+async def perst_release_delay(dut):
+    """PERST# of a slot is released PERST_CYCLES cycles after its power
+    comes on, the value that the build gives the top level."""
+    assert PERST_CYCLES > 0, "CS_PERST_CYCLES does not give the build's PERST_CYCLES"
+    env = await bring_up(dut, "perst_release_delay", modules=[0, 1])
+    slot = 3
+    dsp = env.rc_dsp_id(slot)
+
+    def field(name):
+        return env.ds.read(name) >> slot & 1
+
+    control = INDICATOR_OFF << ATTN_SHIFT | INDICATOR_ON << PWR_IND_SHIFT
+    await env.rc.config_write_dword(dsp, SLOTCTL, control | PWR_OFF)
+    await env.wait_for(lambda: not field("pwr_en") and not field("perst_n"), 200, "slot power off")
+    await env.cycles(100)
+    rises = {}
+
+    async def watch():
+        while len(rises) < 2:
+            await RisingEdge(dut.clk)
+            for name in ("pwr_en", "perst_n"):
+                if name not in rises and field(name):
+                    rises[name] = env.cycle
+
+    watcher = cocotb.start_soon(watch())
+    await env.rc.config_write_dword(dsp, SLOTCTL, control)
+    await with_timeout(watcher, PERST_CYCLES * 3 + 5000, "ns")
+    delay = rises["perst_n"] - rises["pwr_en"]
+    assert delay == PERST_CYCLES, f"PERST# released {delay} cycles after power on, not {PERST_CYCLES}"
     await env.drain()
     env.check()
 
