@@ -156,10 +156,11 @@ module cs_fover_chk #(
   a_stream_one :
   assert property (@(posedge clk) disable iff (!rst_n || !$sampled(reset_seen)) !(fo_egr_valid[0] && fo_egr_valid[1]));
 
-  // a write-off names the walked path and holds until taken
+  // a write-off names the walked path and holds until taken. One left in
+  // the last walk stage is still offered in the cycle its run is abandoned.
   a_write_off_port :
   assert property (@(posedge clk) disable iff (!rst_n || !$sampled(reset_seen))
-      fo_cont_wo_valid |-> fo_ort_walk_en && fo_cont_wo_port == fo_ort_walk_path);
+      fo_cont_wo_valid |-> (fo_ort_walk_en || $past(fo_ort_walk_en)) && fo_cont_wo_port == fo_ort_walk_path);
 
   a_write_off_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !$sampled(reset_seen))

@@ -956,6 +956,36 @@ async def write_offs_at_one_per_cycle(dut):
 
 
 @cocotb.test()
+async def survivor_dies_during_write_off(dut):
+    """UP1 goes DL-down while the walk of UP0's failover offers a write-off
+    that the synthesizer has not taken, so the run is abandoned with the
+    write-off shown. Once UP1 is back every AtomicOp and non-posted write of
+    UP0 has been written off and its entry freed."""
+    env = FoverEnv(dut, seed=73)
+    rng = random.Random(73)
+    await env.start()
+    await bring_up(env)
+    add_tracked(env, 0, rng, 0, 60)
+    others = {tuple(entry["hdr"]) for entry in env.ort.entries.values()}
+    env.wo_ready_rate = 0.5
+    env.kill(0)
+    await env.run(3)
+    await env.run_until(lambda: len(env.write_offs) >= 8, 2000, "write-offs of the walk")
+    env.wo_ready_rate = 0.0
+    await env.run_until(lambda: int(dut.fo_cont_wo_valid.value), 100, "a write-off waiting")
+    env.kill(1)
+    await env.run_until(lambda: not int(dut.fo_ort_walk_en.value), 200, "the walk abandoned")
+    assert env.ort.count(0) > 0, "the walk wrote off every entry before UP1 went down"
+    env.wo_ready_rate = 0.5
+    await env.run(100)
+    env.revive(1)
+    await env.run_until(lambda: env.paths[1].active and not env.busy() and env.ort.count(0) == 0, 20000,
+                        "write-off of the rest onto the returned path")
+    assert {tuple(w["hdr"]) for w in env.write_offs} == others, "written-off requests differ from the tracked ones"
+    assert all(w["port"] == 0 for w in env.write_offs)
+
+
+@cocotb.test()
 async def survivor_dies_and_returns_first(dut):
     """UP0 dies holding W1 to W4, UP1 dies after taking W1 and W2, and UP1
     comes back first: UP0's buffer is replayed onto UP1 whole."""

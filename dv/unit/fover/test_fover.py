@@ -37,6 +37,7 @@ TESTS = [
     "case_failover_survivor_dies_during_transfer",
     "bad_rows_written_off",
     "write_offs_at_one_per_cycle",
+    "survivor_dies_during_write_off",
     "survivor_dies_and_returns_first",
     "both_paths_return_together",
     "both_paths_return_one_cycle_apart",
