@@ -499,6 +499,9 @@ containment_default_triggers       SLOT_CTL reads 0Fh after reset; a read of the
                                    is answered with UR and leaves the slot live, a poisoned write
                                    then contains it; with TRIG_REQ written the same read contains
                                    another slot with the uncorrectable cause
+peer_abort_keeps_requester_live    slot 1, with Completer Abort chosen, is contained by a malformed
+                                   write; slot 0's read of slot 1's window is answered with CA,
+                                   which slot 0's bridge logs, and slot 0 stays live
 presence_debounce                  HP_DEBOUNCE reads 1,600,000 after reset; with 64 written and
                                    the empty slot released, its contact bouncing in pulses shorter
                                    than 64 cycles sets no status and leaves the slot released, and
