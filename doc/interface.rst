@@ -410,10 +410,12 @@ re-issued for those bytes. Every part of a read that the dead path received
 and did not discard reaches the requester before any part of that read
 received on the survivor.
 
-A read whose last completion has arrived is not re-issued. A re-issue that
-the survivor's egress had already taken when that completion passed the
-tracker still leaves, at the latest 32 cycles after the completion's last
-dword arrived at the receive interface, and its answer is dropped as stale.
+A read whose last completion has passed the tracker is not re-issued. A
+completion passes the tracker when its last dword has arrived at the receive
+interface and, if it arrived on the survivor, every part of its read that the
+dead path received has left for the requester. A re-issue that the survivor's
+egress had already taken then still leaves, at the latest 32 cycles later,
+and its answer is dropped as stale.
 
 Cut-through
 -----------

@@ -107,7 +107,8 @@ class Entry:
     """A request tracker entry of the switch."""
 
     __slots__ = ("key", "remaining", "kind", "path", "record", "quarantined", "copies",
-                 "answers", "last_copy", "request", "written_off", "table", "answered_at")
+                 "answers", "last_copy", "request", "written_off", "table", "answered_at",
+                 "parts_ahead")
 
     def __init__(self, key, remaining, kind, path, record, cycle):
         self.key = key
@@ -123,6 +124,7 @@ class Entry:
         self.written_off = False
         self.table = None
         self.answered_at = None
+        self.parts_ahead = []
 
 
 class CreditCheck:
@@ -818,7 +820,7 @@ class SwitchModel:
                 target = "UP"
             else:
                 tables.append("UP")
-        results = [self._lookup(table, cycle, tlp) for table in tables]
+        results = [self._lookup(table, cycle, tlp, port) for table in tables]
         if "hit" in results:
             return self._forward(port, cycle, tlp, target)
         if "optional" in results:
@@ -829,7 +831,7 @@ class SwitchModel:
         self._slot_error(port, cycle, UNC_UNEXPECTED_CPL)
         return []
 
-    def _lookup(self, table, cycle, tlp):
+    def _lookup(self, table, cycle, tlp, port=None):
         entry = self.tables[table].get(tlp.key)
         if entry is None:
             return None
@@ -852,7 +854,7 @@ class SwitchModel:
             entry.remaining = 0
             entry.answers += 1
             if self.reissues.get(tlp.key) is entry:
-                self._answered_before_reissue(entry, cycle)
+                self._answered_before_reissue(entry, cycle, port)
             if entry.copies > 1:
                 entry.quarantined = True
                 self._maybe_end_quarantine(table, entry, cycle)
@@ -1290,13 +1292,20 @@ class SwitchModel:
         nothing up."""
         return any(entry.copies for entry in self.reissues.values())
 
-    def _answered_before_reissue(self, entry, cycle):
+    def _answered_before_reissue(self, entry, cycle, port=None):
         """A read of the dead path whose last completion arrives before
         its re-issue owes none. The egress may already have taken the
         re-issue, so one may still follow within REISSUE_WITHDRAW_CYCLES,
-        and then its answer is stale."""
+        and then its answer is stale. A completion that arrives on one
+        upstream port passes the tracker only once the parts of its read
+        queued from the other upstream port have left, so the time counts
+        from then."""
         del self.reissues[entry.key]
         entry.answered_at = cycle
+        entry.parts_ahead = [record for record in self.records.values()
+                             if record.ingress in UP_PORTS and record.ingress != port
+                             and record.kind == "forward" and record.out.is_completion
+                             and record.out.key == entry.key and record.state == "pending"]
         self.late_reissues[entry.key] = entry
         self.counts["answered_before_reissue"] += 1
         if not self._walk_pending():
@@ -1310,8 +1319,14 @@ class SwitchModel:
             entry.answered_at = None
             self.tables["UP"][entry.key] = entry
             return self._match_reissue_entry(port, cycle, tlp, entry)
-        if entry.answered_at is not None and cycle - entry.answered_at > REISSUE_WITHDRAW_CYCLES:
-            self.violation(cycle, port, f"re-issued {tlp.describe()} left {cycle - entry.answered_at} cycles "
+        passed = entry.answered_at
+        for record in entry.parts_ahead if passed is not None else []:
+            if record.sent_cycle is not None:
+                passed = max(passed, record.sent_cycle)
+            elif record.state == "pending":
+                passed = cycle
+        if passed is not None and cycle - passed > REISSUE_WITHDRAW_CYCLES:
+            self.violation(cycle, port, f"re-issued {tlp.describe()} left {cycle - passed} cycles "
                                         "after the last completion of its read arrived")
         original = entry.request
         end = original.address + original.request_byte_count() + (original.request_lower_address() & 3)
