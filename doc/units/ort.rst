@@ -103,6 +103,10 @@ the queue was empty it is therefore offered from cycle ``t + 3``. Queued
 entries are offered in the order they were picked, which is not always the
 lowest free entry of the region.
 
+An entry is counted on its path from its reservation until it is freed or
+quarantined. It leaves the count once, whichever of a rollback and its last
+good close meet it in one cycle.
+
 UP0 allocates from entries 0 to 511 and UP1 from 512 to 1023, so each region
 RAM has a single writer. The path of an entry starts as the egress that
 reserved it and may later be rewritten through the walk port. ``ort_egr_rsv_ok``
@@ -323,7 +327,8 @@ The path select is registered, so the first pick is made in the second cycle
 of the enable and ``ort_fo_walk_idle`` is not asserted before it. A path
 rewrite on ``fo_ort_rw_valid`` is registered as well. The entry's path and the
 counts on ``ort_fo_path_count`` change at the end of the cycle after the
-rewrite is presented.
+rewrite is presented. A rewrite that meets its entry free, reserved in that
+cycle, quarantined or leaving the table in that cycle is ignored.
 
 =====================  =====  ======  ==============================================
 signal                 dir    width   meaning

@@ -138,6 +138,10 @@ module cs_ort_tbl #(
   reg                      tbl_rw_valid_q;
   reg     [     IDX_W-1:0] tbl_rw_idx_q;
   reg                      tbl_rw_path_q;
+  reg     [      NREG-1:0] tbl_free_counted;
+  reg     [       NCL-1:0] tbl_cl_counted;
+  reg                      tbl_rw_leave;
+  reg                      tbl_rw_apply;
 
   // compare results
   reg     [   ENTRIES-1:0] tbl_match        [    0:NLK-1];
@@ -406,7 +410,7 @@ module cs_ort_tbl #(
         end
         if (tbl_key_valid[r]) tbl_keyv_q[tbl_key_idx[r*IDX_W+:IDX_W]] <= 1'b1;
       end
-      if (tbl_rw_valid_q) tbl_path_q[tbl_rw_idx_q] <= tbl_rw_path_q;
+      if (tbl_rw_apply) tbl_path_q[tbl_rw_idx_q] <= tbl_rw_path_q;
     end
   end
 
@@ -442,6 +446,43 @@ module cs_ort_tbl #(
     end
   end
 
+  // An entry leaves its path once, whatever meets it in the cycle. A
+  // rollback and a last good close of one entry count as one, and a rewrite
+  // of an entry that leaves or is quarantined is dropped.
+  always @* begin
+    for (r = 0; r < NREG; r = r + 1) begin
+      tbl_free_counted[r] = tbl_free_valid_q[r] && tbl_occ_q[tbl_free_idx_q[r*IDX_W+:IDX_W]] &&
+          !tbl_quar[tbl_free_idx_q[r*IDX_W+:IDX_W]];
+      for (q = 0; q < r; q = q + 1) begin
+        if (tbl_free_counted[q] && tbl_free_idx_q[q*IDX_W+:IDX_W] == tbl_free_idx_q[r*IDX_W+:IDX_W])
+          tbl_free_counted[r] = 1'b0;
+      end
+    end
+    for (c = 0; c < NCL; c = c + 1) begin
+      tbl_cl_counted[c] = tbl_cl_valid[c] && tbl_cl_good[c] && tbl_cl_last[c];
+      for (r = 0; r < NREG; r = r + 1) begin
+        if (tbl_free_valid_q[r] && tbl_free_idx_q[r*IDX_W+:IDX_W] == tbl_cl_idx[c*IDX_W+:IDX_W])
+          tbl_cl_counted[c] = 1'b0;
+      end
+      for (q = 0; q < c; q = q + 1) begin
+        if (tbl_cl_valid[q] && tbl_cl_good[q] && tbl_cl_last[q] &&
+            tbl_cl_idx[q*IDX_W+:IDX_W] == tbl_cl_idx[c*IDX_W+:IDX_W])
+          tbl_cl_counted[c] = 1'b0;
+      end
+    end
+    tbl_rw_leave = 1'b0;
+    for (r = 0; r < NREG; r = r + 1) begin
+      if (tbl_free_valid_q[r] && tbl_free_idx_q[r*IDX_W+:IDX_W] == tbl_rw_idx_q)
+        tbl_rw_leave = 1'b1;
+    end
+    for (c = 0; c < NCL; c = c + 1) begin
+      if (tbl_cl_valid[c] && tbl_cl_good[c] && tbl_cl_last[c] && tbl_cl_idx[c*IDX_W+:IDX_W] == tbl_rw_idx_q)
+        tbl_rw_leave = 1'b1;
+    end
+    tbl_rw_apply = tbl_rw_valid_q && tbl_occ_q[tbl_rw_idx_q] && !tbl_quar[tbl_rw_idx_q] &&
+        tbl_path_q[tbl_rw_idx_q] != tbl_rw_path_q && !tbl_rw_leave;
+  end
+
   always @* begin
     for (r = 0; r < 2; r = r + 1) begin
       tbl_count_up[r]   = {STEP_W{1'b0}};
@@ -449,20 +490,19 @@ module cs_ort_tbl #(
     end
     for (r = 0; r < NREG; r = r + 1) begin
       if (tbl_rsv_take[r]) tbl_count_up[r] = tbl_count_up[r] + 1'b1;
-      if (tbl_free_valid_q[r] && tbl_occ_q[tbl_free_idx_q[r*IDX_W+:IDX_W]]) begin
+      if (tbl_free_counted[r]) begin
         if (tbl_path_q[tbl_free_idx_q[r*IDX_W+:IDX_W]])
           tbl_count_down[1] = tbl_count_down[1] + 1'b1;
         else tbl_count_down[0] = tbl_count_down[0] + 1'b1;
       end
     end
     for (c = 0; c < NCL; c = c + 1) begin
-      if (tbl_cl_valid[c] && tbl_cl_good[c] && tbl_cl_last[c]) begin
+      if (tbl_cl_counted[c]) begin
         if (tbl_path_q[tbl_cl_idx[c*IDX_W+:IDX_W]]) tbl_count_down[1] = tbl_count_down[1] + 1'b1;
         else tbl_count_down[0] = tbl_count_down[0] + 1'b1;
       end
     end
-    if (tbl_rw_valid_q && tbl_occ_q[tbl_rw_idx_q] && !tbl_quar[tbl_rw_idx_q] &&
-        tbl_path_q[tbl_rw_idx_q] != tbl_rw_path_q) begin
+    if (tbl_rw_apply) begin
       if (tbl_rw_path_q) begin
         tbl_count_up[1]   = tbl_count_up[1] + 1'b1;
         tbl_count_down[0] = tbl_count_down[0] + 1'b1;

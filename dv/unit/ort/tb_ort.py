@@ -1018,6 +1018,20 @@ async def expect_answer(bench, port, hdr, expect):
     await bench.tick()
 
 
+async def close_with(bench, port, hdr, beside):
+    """Pass a hit and present `beside` (drives of the failover ports) in the
+    cycle before its close, so that a registered rewrite or a rollback meets
+    the close in the tracker."""
+    bench.lookup(port, hdr)
+    await bench.tick()
+    await bench.tick()
+    assert bench.last_answers[port] == "hit"
+    bench.d_walk = beside
+    await bench.tick()
+    bench.close(port, True)
+    await bench.tick()
+
+
 @cocotb.test()
 async def split_parts_on_both_ingresses(dut):
     """Parts of one read counted on one upstream ingress hold back the next
@@ -1062,3 +1076,64 @@ async def split_parts_on_both_ingresses(dut):
     assert not bench.up.slots
     await bench.check_state()
     finish(bench)
+
+
+@cocotb.test()
+async def count_retire_meets_rewrite(dut):
+    """The last completion of an entry closes in the cycle in which its path
+    rewrite takes effect, with and without a copy owed: the entry leaves its
+    old path once and is not counted on the new one."""
+    bench = OrtBench(dut)
+    await bench.start()
+    for n, copied in enumerate((False, True)):
+        rid, tag = 0x0180, 0x10 + n
+        key = rid << 10 | tag
+        idx = await commit_now(bench, UP0, mem_read(rid, tag, 1))
+        if copied:
+            await mark_copy(bench, idx)
+        bench.up.slots[idx].path = 1
+        await close_with(bench, UP0, completion_header(rid, tag, 4, 1, CPL_SC),
+                         {"rw_valid": 1, "rw_idx": idx, "rw_path": 1})
+        await bench.tick()
+        assert int(dut.ort_fo_path_count.value) == 0, \
+            f"path counts {int(dut.ort_fo_path_count.value):#x} after the entry left"
+        assert await held(bench, key) == copied
+    await bench.check_state()
+    finish(bench)
+
+
+@cocotb.test()
+async def count_rollback_meets_rewrite(dut):
+    """A path rewrite that takes effect in the cycle of a rollback of its entry
+    leaves the counts as the rollback alone does."""
+    bench = OrtBench(dut)
+    await bench.start()
+    idx = bench.reserve(UP0)
+    await bench.tick()
+    bench.d_walk = {"rw_valid": 1, "rw_idx": idx, "rw_path": 1}
+    bench.rollback(UP0, idx)
+    await bench.tick()
+    await bench.tick()
+    assert int(dut.ort_fo_path_count.value) == 0, "rollback and rewrite miscounted"
+    await bench.check_state()
+    finish(bench)
+
+
+@cocotb.test()
+async def count_reserve_meets_rewrite(dut):
+    """A path rewrite of a free entry that takes effect in the cycle in which
+    an egress reserves it changes neither the entry's path nor the counts."""
+    bench = OrtBench(dut)
+    await bench.start()
+    head = bench.rsv_idx[UP0]
+    bench.d_walk = {"rw_valid": 1, "rw_idx": head, "rw_path": 1}
+    await bench.tick()
+    assert bench.reserve(UP0) == head
+    await bench.tick()
+    bench.commit(UP0, head, mem_read(0x0181, 1, 1))
+    await bench.tick()
+    await bench.check_state()
+    await pass_cpl(bench, UP0, completion_header(0x0181, 1, 4, 1, CPL_SC))
+    await bench.check_state()
+    finish(bench)
+

@@ -32,6 +32,9 @@ TESTS = [
     "stale_part_of_live_key",
     "mark_meets_stale_last_part",
     "split_parts_on_both_ingresses",
+    "count_retire_meets_rewrite",
+    "count_rollback_meets_rewrite",
+    "count_reserve_meets_rewrite",
 ]
 
 
