@@ -322,7 +322,10 @@ only over APB keep their values. The hot reset is passed on to every slot on
 each slot is contained as on a Secondary Bus Reset. TLPs in flight may be
 delivered or lost, on any port and whatever the binding of their source, and
 a configuration write in the cycles of the hot reset is applied whole or not
-at all. The hot reset of one upstream port leaves the other upstream port's
+at all. A request that a slot sent upstream before the hot reset and whose
+completion is dropped as unroutable stays tracked until its requester uses the
+same tag again, and the new request is then tracked and answered in its
+place. The hot reset of one upstream port leaves the other upstream port's
 link, flow control and sequence numbers as they are. The host must number the buses again before it
 reaches a downstream bridge or a slot.
 
@@ -520,6 +523,14 @@ a late completion of a re-issued or written-off   dropped as an Unexpected Compl
 request, and a new request with its key           request with that key is held until the late
                                                   copy is answered or 20,000 to 30,000 cycles
                                                   after the last copy was sent
+a request toward the host, and a new request     the new request is sent and the older one is
+with its requester ID and tag from a requester    no longer tracked, so completions with that ID
+that gave the older one up (after a reset, such   and tag go to the new request. While a
+as a hot reset whose completions were dropped     completion of the older one is being received,
+as unroutable, or a Completion Timeout)           the new request waits
+two requests to one slot with one requester ID    the later one waits in its queue until the
+and tag (a re-issue that the host routes back     slot has answered the earlier one, so the
+down after a failover)                            slot receives and answers them in order
 one shared buffer bank, a read and a write        the read wins, the write takes another bank
 one partner credit counter, a grant, a rollback   all applied in the same cycle
 and an UpdateFC

@@ -518,11 +518,12 @@ fo_ort_cp_valid    1      one more copy of the entry's request is owed a
 fo_ort_cp_idx      10     the entry
 =================  =====  =====================================================
 
-Tracker quarantine (cs_ort and cs_egr)
---------------------------------------
+Tracker key check (cs_ort and cs_egr)
+-------------------------------------
 
-These signals are described in full in Request tracker (cs_ort), Quarantine.
-Egress UP ``p`` uses slice ``p``.
+These signals are described in full in Request tracker (cs_ort), Key check.
+The egress of port ``p`` uses slice ``p``, and the management egress has
+none.
 
 =================  =====  =====================================================
 signal             width  meaning
@@ -530,8 +531,8 @@ signal             width  meaning
 egr_ort_qk_valid   1      check the key of a non-posted request before it is
                           sent
 egr_ort_qk_key     26     its requester ID and 10-bit tag
-ort_egr_qk_hold    1      one cycle later: the key is quarantined, do not
-                          send the request yet
+ort_egr_qk_hold    1      one cycle later: the target table keeps the key, do
+                          not send the request yet
 =================  =====  =====================================================
 
 Tracker walk (cs_ort and cs_cont)

@@ -1619,9 +1619,9 @@ module cs_switch #(
       .ort_fo_path_count  (ort_fo_path_count),
       .fo_ort_cp_valid    (fo_ort_cp_valid),
       .fo_ort_cp_idx      (fo_ort_cp_idx),
-      .egr_ort_qk_valid   (egr_ort_qk_valid[CS_NUM_UP-1:0]),
-      .egr_ort_qk_key     (egr_ort_qk_key[CS_NUM_UP*CS_KEY_W-1:0]),
-      .ort_egr_qk_hold    (ort_egr_qk_hold[CS_NUM_UP-1:0]),
+      .egr_ort_qk_valid   (egr_ort_qk_valid),
+      .egr_ort_qk_key     (egr_ort_qk_key),
+      .ort_egr_qk_hold    (ort_egr_qk_hold),
       .cont_ort_walk_en   (cont_ort_walk_en),
       .cont_ort_walk_ready(cont_ort_walk_ready),
       .ort_cont_walk_valid(ort_cont_walk_valid),
@@ -1675,19 +1675,13 @@ module cs_switch #(
 
   assign ort_err_evt[EW+:EW] = {EW{1'b0}};
 
-  // only the upstream egresses check keys
-  assign ort_egr_qk_hold[NL-1:CS_NUM_UP] = {NUM_SLOTS{1'b0}};
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ds_qk = ^{egr_ort_qk_valid[NL-1:CS_NUM_UP], egr_ort_qk_key[NL*CS_KEY_W-1:CS_NUM_UP*CS_KEY_W]};
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // containment and completion synthesis
   wire [NUM_SLOTS-1:0] hp_slot_present;
 
   // The containment engine sees the slot links one cycle late, because the
   // state of the data link layer would otherwise run through its completion
   // synthesizer in the same cycle. The egress stops on the link state itself.
-  reg [NUM_SLOTS-1:0] cont_dl_active_q;
+  reg  [NUM_SLOTS-1:0] cont_dl_active_q;
 
   always @(posedge clk or negedge core_rst_n) begin
     if (!core_rst_n) cont_dl_active_q <= {NUM_SLOTS{1'b0}};

@@ -22,8 +22,8 @@ cs_egr_tx      descriptor ring, open-TLP following, start rules, assembly,
 cs_egr_cap     capture of every source's open and last closed TLP
 cs_egr_rd      cell readers, return FIFOs, parity check
 cs_egr_cfg     management hand-off queue
-cs_egr_qk      key check of non-posted requests against the tracker's
-               quarantine, upstream ports only
+cs_egr_qk      key check of non-posted requests against the tracker,
+               every port but the management port
 =============  ================================================================
 
 Parameters
@@ -45,8 +45,8 @@ RD_DEPTH      8        cells per reader FIFO
 ============  =======  =========================================================
 
 The beat width follows the port (32 dwords upstream, 16 otherwise). The
-issue-order list holds 16 TLPs and the descriptor ring 4 (2 on the management
-port).
+issue-order list and the descriptor ring hold 16 TLPs each (the ring 2 on
+the management port).
 
 Arbitration
 -----------
@@ -153,8 +153,8 @@ walk takes one cycle per returned TLP and the transfers one per queue.
 Transmitter
 -----------
 
-The descriptor ring holds 16 TLPs on an upstream egress and 8 on a slot,
-enough for one TLP a cycle from the choice to the last beat. A descriptor is
+The descriptor ring holds 16 TLPs, enough for one TLP a cycle from the
+choice to the last beat with the key check of a non-posted request. A descriptor is
 written into the ring in its arrival cycle with its decoded sizes (header
 dwords, payload dwords, cells, lines, beats, digest position). Its header
 parity is checked there. A payload line is one beat of cells (one cell x8,
@@ -266,19 +266,20 @@ first beat is taken the engine must present the beats without gaps.
 list with its commit, so the engine can free the held copy it came from. A
 failover TLP lost with the link never pulses it.
 
-Key quarantine
---------------
+Key check
+---------
 
-An upstream egress checks the key (requester ID and 10-bit tag) of every
-non-posted request against the tracker's quarantine before the request is
-sent. The check covers requests whose descriptor was correctable and whose
+Every egress but the management port checks the key (requester ID and 10-bit
+tag) of every non-posted request against the tracker table of its target
+before the request is sent, and holds the request when the tracker answers
+so (Request tracker (cs_ort), Key check). The check covers requests whose descriptor was correctable and whose
 header dwords 0 and 1 passed their parity, and drained requests are not
 checked. The key is known only from the descriptor, which arrives with the
 crossbar's answer, so the check follows the grant. The key is registered onto
 ``egr_ort_qk_key`` in the cycle after the descriptor is written into the ring,
 and ``ort_egr_qk_hold`` returns one cycle later. The ring entry cannot start
 before the answer, which adds two cycles to a non-posted request on an idle
-upstream egress and nothing to other traffic.
+egress and nothing to other traffic.
 
 A held request is reported as to be rolled back when it reaches the ring
 head, so it and everything issued after it return to their queues as after a
@@ -335,9 +336,9 @@ ort_egr_rsv_next    in    10      the entry offered after ``ort_egr_rsv_idx``
 ort_egr_rsv_avail   in    4       entries the egress may reserve from the
                                   tracker's queue, in place of
                                   ``ort_egr_rsv_ok``
-egr_ort_qk_valid    out   1       check a key, upstream ports only
+egr_ort_qk_valid    out   1       check a key, not on the management port
 egr_ort_qk_key      out   26      requester ID and 10-bit tag
-ort_egr_qk_hold     in    1       one cycle later: the key is quarantined
+ort_egr_qk_hold     in    1       one cycle later: hold the request
 ==================  ====  ======  ==============================================
 
 The partner credits arrive as counts on ``cred_egr_hdr_avail`` (3 x 8 bits)
@@ -365,9 +366,10 @@ Limits
 - A held key costs one rollback of everything issued after the held request.
   The egress takes no new grant during the walk (one cycle per returned TLP
   and one per returned queue), and the returned TLPs are requested again.
-  Quarantine follows a failover only, so this is rare.
-- A non-posted request on an upstream egress waits two cycles in the ring for
-  the key check before it may start.
+  A key is held only after a failover, a requester's reset or a re-issue
+  that the host routes back down, so this is rare.
+- A non-posted request waits two cycles in the ring for the key check before
+  it may start.
 
 Verification
 ------------
@@ -432,11 +434,11 @@ test_header_error_completion    requests with a bad address dword offered for a
                                 for a 4 DW request with dword 2 bad, a bad
                                 requester dword and an uncorrectable descriptor
                                 dropped, a posted write with a bad address dropped
-test_key_quarantine             a request with a quarantined key and the one
-                                behind it in its queue are not sent, every other
-                                queue and class passes, one rollback of the held
-                                queue, both sent in order after the release, no
-                                key check on a slot or management egress
+test_key_quarantine             a request with a held key and the one behind it
+                                in its queue are not sent, every other queue and
+                                class passes, one rollback of the held queue,
+                                both sent in order after the release, no key
+                                check on the management egress
 test_link_down_commit           the link drops eight times in the cycle of a
                                 commit, no rollback returns a committed entry
                                 and every TLP commits once
@@ -461,9 +463,9 @@ test_mixed_tight_credits        random traffic against 36 to 44 data credits and
 test_sources_tight_credits      one-dword writes from four sources with 48 posted
                                 data credits and 12 cycles of credit return, at
                                 least 0.95 TLP starts a cycle
-test_read_latency               a lone 3 DW read leaves a slot egress 4 cycles
-                                after its request and an upstream egress 6,
-                                two of them for the key check
+test_read_latency               a lone 3 DW read leaves a slot or upstream
+                                egress 6 cycles after its request, two of them
+                                for the key check
 ==============================  ====================================================
 
 The crossbar stand-in decides each request in the cycle it is presented and

@@ -104,8 +104,8 @@ entries are offered in the order they were picked, which is not always the
 lowest free entry of the region.
 
 An entry is counted on its path from its reservation until it is freed or
-quarantined. It leaves the count once, whichever of a rollback and its last
-good close meet it in one cycle.
+quarantined. It leaves the count once, whichever of a rollback, a supersede
+(Key check) and its last good close meet it in one cycle.
 
 UP0 allocates from entries 0 to 511 and UP1 from 512 to 1023, so each region
 RAM has a single writer. The path of an entry starts as the egress that
@@ -439,23 +439,12 @@ Completion Timeout range (PCI Express Base Specification, Revision 4.0,
 section 2.8), after which a requester no longer waits for the copy. An entry that reaches that age before it finishes drops its copies
 and is freed normally.
 
-A new request with the key of a quarantined entry must not be sent, because
-the late completion would be taken for its own. Each upstream egress presents
-the key of a non-posted request before it sends it on ``egr_ort_qk_key`` and
-gets ``ort_egr_qk_hold`` one cycle later, and it returns a held request to its
-queue (Egress (cs_egr), Key quarantine). The key compare runs against the
-quarantined entries only.
-
 =====================  =====  ======  ==============================================
 signal                 dir    width   meaning
 =====================  =====  ======  ==============================================
 fo_ort_cp_valid        in     1       one more copy of the entry's request is owed
                                       a completion (re-issue or write-off)
 fo_ort_cp_idx          in     10      the entry
-egr_ort_qk_valid       in     2       per upstream egress, check a key
-egr_ort_qk_key         in     52      requester ID and 10-bit tag, 26 bits each
-ort_egr_qk_hold        out    2       registered: the key is quarantined, hold
-                                      the request
 =====================  =====  ======  ==============================================
 
 Marks and late copies take effect in the cycle after they are presented or
@@ -468,6 +457,62 @@ an entry that is not keyed is ignored, so a write-off that loses the race to
 the real completion quarantines nothing, and the synthesized completion is
 then stale. A late copy whose last part fails its LCRC after it
 was answered is counted as answered.
+
+Key check
+---------
+
+The lookup takes the index of the entry whose key matches, so a key must name
+at most one live entry of a table. Every egress but the management port
+presents the key of a non-posted request on ``egr_ort_qk_key`` before it sends
+the request, and the answer on ``ort_egr_qk_hold`` comes one cycle later. A
+held request returns to its queue (Egress (cs_egr), Key check). The key is
+compared with every keyed entry of the egress's target table, the upstream
+table for UP0 and UP1 and slot ``k``'s table for slot ``k``.
+
+======================================  ==========================================
+entry with the key in the target table  answer
+======================================  ==========================================
+none                                    send
+quarantined                             hold until the entry is released
+live and locked by a completion         hold until the completion closes
+live, upstream table                    send, and the entry is freed in the cycle
+                                        of the answer (supersede)
+live, slot table                        hold until the entry is answered
+======================================  ==========================================
+
+A quarantined key is held because the late copy's completion would be taken
+for the new request's own. A requester uses a key again only after it has the
+answer to the earlier request, or after a reset or a Completion Timeout has
+made it give the earlier request up. An unlocked upstream entry with the key of a new request is
+therefore one whose answer is no longer expected. After a hot reset from the
+host, for example, the completions of requests outstanding at the hot reset
+find the bus numbers cleared and are dropped before the tracker sees them.
+Such entries are freed as their requesters reuse the tags, and completions of
+the key are then matched against the new request only.
+
+A slot table receives a second request with a live key when the host routes a
+read back down that the failover engine re-issued on the survivor while the
+slot still owes the answer to its first copy (ACS P2P Request Redirect), or
+when a peer requester reuses a tag after a reset before the slot has answered.
+Both requests are owed a completion, so the second is held until the first
+has been answered, and the two are answered in order, each on its own entry.
+
+The compare uses the entry state of the cycle in which the key is presented.
+When a lookup locks the entry in that cycle, the supersede is dropped and the
+request is held, and a lookup of the next cycle does not meet a superseded
+entry. ``ort_egr_qk_hold`` of an upstream egress is therefore formed from
+registers in the cycle of the answer, and that of a slot is registered.
+
+=====================  =====  ======  ==============================================
+signal                 dir    width   meaning
+=====================  =====  ======  ==============================================
+egr_ort_qk_valid       in     P       per egress, check a key
+egr_ort_qk_key         in     26P     requester ID and 10-bit tag
+ort_egr_qk_hold        out    P       hold the request
+=====================  =====  ======  ==============================================
+
+Slice ``p`` belongs to the egress of port ``p``, UP0 and UP1 first and then
+the slots.
 
 Stale count
 -----------
@@ -502,8 +547,11 @@ one secondary lock at a time, so redirected peer completions from one slot pass
 at most one per close and drain, while its other completions are not slowed,
 and a slot does not chain holds on the upstream entry. A completion that loses
 the race to its own synthesized completion, in either order, is logged as
-stale. The egress query compares a key against all 1024 upstream entries, so
-each query port costs as much as a lookup port.
+stale. The key check of an upstream egress compares a key against all 1024
+upstream entries, so each of its two ports costs as much as a lookup port, and
+that of a slot against the 128 entries of its table. An upstream entry whose
+completion was dropped after a hot reset keeps its place in its region until
+its requester reuses the tag.
 
 Timing
 ------

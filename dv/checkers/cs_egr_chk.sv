@@ -1,7 +1,6 @@
 module cs_egr_chk #(
     parameter integer RING_MAX = 4,
     parameter integer NS = 11,
-    parameter integer IS_UP = 0,
     parameter integer IS_MGMT = 0
 ) (
     input logic          clk,
@@ -98,7 +97,7 @@ module cs_egr_chk #(
       ord_flush
   ) && !arb_busy);
 
-  // a source whose key is quarantined is not asked for a non-posted head
+  // a source whose key the tracker holds is not asked for a non-posted head
   logic [15:0] qk_block_prev;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) qk_block_prev <= 16'd0;
@@ -107,8 +106,8 @@ module cs_egr_chk #(
   a_qk_blocked_np :
   assert property (@(posedge clk) disable iff (!rst_n || !$sampled(reset_seen))
       egr_xb_req_valid && egr_xb_req_cls == 2'd1 |-> !qk_block_prev[egr_xb_req_src]);
-  a_qk_upstream_only :
-  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(reset_seen)) egr_ort_qk_valid |-> IS_UP != 0);
+  a_qk_not_mgmt :
+  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(reset_seen)) egr_ort_qk_valid |-> IS_MGMT == 0);
 
   // credits are taken only while the partner has them
   a_take_covered :
@@ -153,7 +152,6 @@ endmodule
 bind cs_egr cs_egr_chk #(
     .RING_MAX(RING_INT),
     .NS(NS),
-    .IS_UP(IS_UP),
     .IS_MGMT(IS_MGMT)
 ) u_cs_egr_chk (.*);
 

@@ -316,6 +316,9 @@ module cs_ort_tbl_lock_chk #(
     input logic [  ENTRIES-1:0] tbl_retire_vec,
     input logic [  ENTRIES-1:0] tbl_rollback,
     input logic [  ENTRIES-1:0] tbl_close_retire,
+    input logic [  ENTRIES-1:0] tbl_supersede,
+    input logic [  ENTRIES-1:0] tbl_match       [0:NLK-1],
+    input logic [      NLK-1:0] tbl_lk_valid,
     input logic [      NLK-1:0] tbl_lk_hit,
     input logic [      NLK-1:0] tbl_lk_locked,
     input logic [      NLK-1:0] tbl_lk_taken,
@@ -339,6 +342,11 @@ module cs_ort_tbl_lock_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || !$sampled(reset_seen))
       (tbl_retire_vec & ~tbl_occ_q) == '0 && (tbl_rollback & tbl_close_retire) == '0);
 
+  // a superseded entry is neither locked nor closed
+  a_supersede_unlocked :
+  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(reset_seen))
+      (tbl_supersede & (tbl_lock_q | tbl_close_retire | tbl_rollback)) == '0);
+
   genvar p;
   generate
     for (p = 0; p < NLK; p = p + 1) begin : g_lookup
@@ -355,6 +363,11 @@ module cs_ort_tbl_lock_chk #(
       a_locked_told :
       assert property (@(posedge clk) disable iff (!rst_n || !$sampled(reset_seen))
           tbl_lk_hit[p] && tbl_lock_q[entry] && !released |-> tbl_lk_locked[p]);
+
+      // a key names at most one live entry of the table
+      a_key_single :
+      assert property (@(posedge clk) disable iff (!rst_n || !$sampled(reset_seen))
+          tbl_lk_valid[p] |-> $countones(tbl_match[p]) <= 1);
 
       a_hit_keyed :
       assert property (@(posedge clk) disable iff (!rst_n || !$sampled(reset_seen))

@@ -244,7 +244,7 @@ module cs_egr #(
   localparam integer IS_MGMT = (PORT == NUM_SLOTS + 2) ? 1 : 0;
   localparam integer DEPTH = 16;
   localparam integer AW = 4;
-  localparam integer DQ = (IS_UP != 0) ? 16 : 8;
+  localparam integer DQ = 16;
   localparam [AW:0] ORD_FULL = DEPTH[AW:0];
   localparam integer RING_INT = (IS_MGMT != 0) ? 2 : DQ;
   localparam [AW:0] RING_FULL = RING_INT[AW:0];
@@ -435,8 +435,8 @@ module cs_egr #(
 
   wire [KEY_W-1:0] tx_qk_key;
 
-  // a source whose non-posted head holds a quarantined key offers only its
-  // other classes until the tracker releases the key
+  // a source whose non-posted head holds a key the tracker still keeps
+  // offers only its other classes until the key is released
   integer q;
   always @(*) begin
     qk_cand_mask = {NC{1'b0}};
@@ -444,7 +444,7 @@ module cs_egr #(
   end
 
   generate
-    if (IS_UP != 0) begin : g_qk
+    if (IS_MGMT == 0) begin : g_qk
       cs_egr_qk #(
           .NS   (NS),
           .KEY_W(KEY_W),
@@ -471,7 +471,7 @@ module cs_egr #(
       assign qk_ans_slot = {AW{1'b0}};
       assign qk_ans_held = 1'b0;
       assign qk_block = {NS{1'b0}};
-      /* verilator lint_off UNUSEDSIGNAL */  // only the upstream ports check keys
+      /* verilator lint_off UNUSEDSIGNAL */  // the management port sends no request
       wire unused_qk = ^{ort_egr_qk_hold, tx_qk_valid, tx_qk_key, tx_qk_slot};
       /* verilator lint_on UNUSEDSIGNAL */
     end
@@ -538,7 +538,7 @@ module cs_egr #(
           .START_LINES (START_LINES),
           .CT_MIN_CELLS(CT_MIN_CELLS),
           .CT_SLOW_QTR (CT_SLOW_QTR),
-          .KEY_CHECK   (IS_UP),
+          .KEY_CHECK   (1),
           .RD_DEPTH    (RD_DEPTH),
           .RING_DEPTH  (DQ),
           .SW          (AW)

@@ -166,9 +166,9 @@ module cs_ort #(
   // re-issued and written-off requests, and the keys they quarantine
   input wire fo_ort_cp_valid;
   input wire [UPW-1:0] fo_ort_cp_idx;
-  input wire [CS_NUM_UP-1:0] egr_ort_qk_valid;
-  input wire [CS_NUM_UP*CS_KEY_W-1:0] egr_ort_qk_key;
-  output wire [CS_NUM_UP-1:0] ort_egr_qk_hold;
+  input wire [NP-1:0] egr_ort_qk_valid;
+  input wire [NP*CS_KEY_W-1:0] egr_ort_qk_key;
+  output wire [NP-1:0] ort_egr_qk_hold;
   // containment walk over each slot table
   input wire [NUM_SLOTS-1:0] cont_ort_walk_en;
   input wire [NUM_SLOTS-1:0] cont_ort_walk_ready;
@@ -229,7 +229,6 @@ module cs_ort #(
   wire    [         NUM_SLOTS-1:0] ds_taken;
   wire    [         NUM_SLOTS-1:0] ds_quar;
   wire    [         NUM_SLOTS-1:0] ds_copy;
-  wire    [         NUM_SLOTS-1:0] ds_qk_hold;
   /* verilator lint_on UNUSEDSIGNAL */
   wire    [     NUM_SLOTS*DSW-1:0] ds_idx;
   reg     [         NUM_SLOTS-1:0] ds_grant;
@@ -765,9 +764,9 @@ module cs_ort #(
       .tbl_path_count(up_count),
       .tbl_cp_valid  (fo_ort_cp_valid),
       .tbl_cp_idx    (fo_ort_cp_idx),
-      .tbl_qk_valid  (egr_ort_qk_valid),
-      .tbl_qk_key    (egr_ort_qk_key),
-      .tbl_qk_hold   (ort_egr_qk_hold)
+      .tbl_qk_valid  (egr_ort_qk_valid[1:0]),
+      .tbl_qk_key    (egr_ort_qk_key[0+:2*CS_KEY_W]),
+      .tbl_qk_hold   (ort_egr_qk_hold[1:0])
   );
 
   assign ort_fo_path_count = up_count;
@@ -855,9 +854,9 @@ module cs_ort #(
           .tbl_path_count(slot_count),
           .tbl_cp_valid  (1'b0),
           .tbl_cp_idx    ({DSW{1'b0}}),
-          .tbl_qk_valid  (1'b0),
-          .tbl_qk_key    ({CS_KEY_W{1'b0}}),
-          .tbl_qk_hold   (ds_qk_hold[g])
+          .tbl_qk_valid  (egr_ort_qk_valid[2+g]),
+          .tbl_qk_key    (egr_ort_qk_key[(2+g)*CS_KEY_W+:CS_KEY_W]),
+          .tbl_qk_hold   (ort_egr_qk_hold[2+g])
       );
     end
   endgenerate

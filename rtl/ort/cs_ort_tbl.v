@@ -73,13 +73,13 @@ module cs_ort_tbl #(
     output reg  [ NCHK*BCNT_W-1:0] tbl_chk_rem,
     // entries carried per path (per table when NREG is 1)
     output wire [     2*CNT_W-1:0] tbl_path_count,
-    // copies of requests and the keys they quarantine
+    // copies of requests, and keys of requests about to be sent
     /* verilator lint_off UNUSEDSIGNAL */  // only the upstream table quarantines
     input  wire                    tbl_cp_valid,
     input  wire [       IDX_W-1:0] tbl_cp_idx,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [        NREG-1:0] tbl_qk_valid,
     input  wire [  NREG*KEY_W-1:0] tbl_qk_key,
-    /* verilator lint_on UNUSEDSIGNAL */
     output wire [        NREG-1:0] tbl_qk_hold
 );
 
@@ -139,6 +139,7 @@ module cs_ort_tbl #(
   reg     [     IDX_W-1:0] tbl_rw_idx_q;
   reg                      tbl_rw_path_q;
   reg     [      NREG-1:0] tbl_free_counted;
+  reg     [      NREG-1:0] tbl_sup_counted;
   reg     [       NCL-1:0] tbl_cl_counted;
   reg                      tbl_rw_leave;
   reg                      tbl_rw_apply;
@@ -156,6 +157,9 @@ module cs_ort_tbl #(
   wire    [   ENTRIES-1:0] tbl_copy;
   wire    [   ENTRIES-1:0] tbl_quar_start;
   wire    [   ENTRIES-1:0] tbl_quar_release;
+  wire    [   ENTRIES-1:0] tbl_supersede;
+  wire    [      NREG-1:0] tbl_sup_valid;
+  wire    [NREG*IDX_W-1:0] tbl_sup_idx;
 
   // walk
   wire                     tbl_walk_rd_en;
@@ -269,7 +273,7 @@ module cs_ort_tbl #(
       tbl_quar_idx = {IDX_W{1'b0}};
       for (i = 0; i < ENTRIES; i = i + 1) begin
         tbl_key_eq = tbl_keyv_q[i] && (tbl_key_q[i] == tbl_lk_key[p*KEY_W+:KEY_W]);
-        tbl_match[p][i] = tbl_key_eq && !tbl_quar[i];
+        tbl_match[p][i] = tbl_key_eq && !tbl_quar[i] && !tbl_supersede[i];
         if (tbl_match[p][i]) begin
           tbl_lk_hit[p] = 1'b1;
           tbl_lk_idx[p*IDX_W+:IDX_W] = tbl_lk_idx[p*IDX_W+:IDX_W] | i[IDX_W-1:0];
@@ -331,7 +335,8 @@ module cs_ort_tbl #(
     end
   end
 
-  assign tbl_retire_vec = tbl_rollback | (tbl_close_retire & ~tbl_quar_start) | tbl_quar_release;
+  assign tbl_retire_vec = tbl_rollback | tbl_supersede | (tbl_close_retire & ~tbl_quar_start) |
+      tbl_quar_release;
 
   // quarantine, upstream table only
   generate
@@ -358,19 +363,81 @@ module cs_ort_tbl #(
           .quar_late_valid(tbl_lk_late),
           .quar_late_idx  (late_idx),
           .quar_retire    (tbl_close_retire),
-          .quar_free      (tbl_rollback),
+          .quar_free      (tbl_rollback | tbl_supersede),
           .quar_vec       (tbl_quar),
           .quar_copy      (tbl_copy),
           .quar_start     (tbl_quar_start),
           .quar_release   (tbl_quar_release)
       );
 
-      // a key is held while a quarantined entry keeps it
+      // A requester that reuses the key of a live upstream entry has given
+      // that request up (a reset or a Completion Timeout), so the new request
+      // supersedes the entry. A locked entry holds the request until its
+      // completion closes, and a quarantined one until it is released.
+      reg [   ENTRIES-1:0] key_eq      [0:NREG-1];
+      reg [      NREG-1:0] key_busy;
+      reg [      NREG-1:0] key_live;
+      reg [NREG*IDX_W-1:0] live_idx;
+      reg [      NREG-1:0] sup_valid_q;
+      reg [NREG*IDX_W-1:0] sup_idx_q;
+      reg [      NREG-1:0] sup_cancel;
+      reg [   ENTRIES-1:0] sup_vec;
+
+      always @* begin
+        live_idx = {NREG * IDX_W{1'b0}};
+        for (r = 0; r < NREG; r = r + 1) begin
+          key_match[r] = 1'b0;
+          key_busy[r]  = 1'b0;
+          key_live[r]  = 1'b0;
+          for (i = 0; i < ENTRIES; i = i + 1) begin
+            key_eq[r][i] = tbl_keyv_q[i] && tbl_key_q[i] == tbl_qk_key[r*KEY_W+:KEY_W];
+            if (key_eq[r][i] && tbl_quar[i]) key_match[r] = 1'b1;
+            if (key_eq[r][i] && !tbl_quar[i] && tbl_lock_q[i]) key_busy[r] = 1'b1;
+            if (key_eq[r][i] && !tbl_quar[i]) begin
+              key_live[r] = 1'b1;
+              live_idx[r*IDX_W+:IDX_W] = live_idx[r*IDX_W+:IDX_W] | i[IDX_W-1:0];
+            end
+          end
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          hold_q      <= {NREG{1'b0}};
+          sup_valid_q <= {NREG{1'b0}};
+          sup_idx_q   <= {NREG * IDX_W{1'b0}};
+        end else begin
+          hold_q      <= (key_match | key_busy) & tbl_qk_valid;
+          sup_valid_q <= key_live & ~key_match & ~key_busy & tbl_qk_valid;
+          sup_idx_q   <= live_idx;
+        end
+      end
+
+      // an entry that a lookup locked meanwhile is kept and the request held
+      always @* begin
+        sup_vec = {ENTRIES{1'b0}};
+        for (r = 0; r < NREG; r = r + 1) begin
+          sup_cancel[r] = tbl_lock_q[sup_idx_q[r*IDX_W+:IDX_W]] ||
+              tbl_quar[sup_idx_q[r*IDX_W+:IDX_W]] || !tbl_keyv_q[sup_idx_q[r*IDX_W+:IDX_W]];
+          if (sup_valid_q[r] && !sup_cancel[r]) sup_vec[sup_idx_q[r*IDX_W+:IDX_W]] = 1'b1;
+        end
+      end
+
+      assign tbl_qk_hold   = hold_q | (sup_valid_q & sup_cancel);
+      assign tbl_supersede = sup_vec;
+      assign tbl_sup_valid = sup_valid_q & ~sup_cancel;
+      assign tbl_sup_idx   = sup_idx_q;
+    end else begin : g_no_quar
+      // a request whose key is live in a slot table waits until that entry
+      // is answered, because both requests are owed their completions
+      reg [NREG-1:0] key_match;
+      reg [NREG-1:0] hold_q;
+
       always @* begin
         for (r = 0; r < NREG; r = r + 1) begin
           key_match[r] = 1'b0;
           for (i = 0; i < ENTRIES; i = i + 1) begin
-            if (tbl_quar[i] && tbl_key_q[i] == tbl_qk_key[r*KEY_W+:KEY_W]) key_match[r] = 1'b1;
+            if (tbl_keyv_q[i] && tbl_key_q[i] == tbl_qk_key[r*KEY_W+:KEY_W]) key_match[r] = 1'b1;
           end
         end
       end
@@ -380,13 +447,14 @@ module cs_ort_tbl #(
         else hold_q <= key_match & tbl_qk_valid;
       end
 
-      assign tbl_qk_hold = hold_q;
-    end else begin : g_no_quar
       assign tbl_quar = {ENTRIES{1'b0}};
       assign tbl_copy = {ENTRIES{1'b0}};
       assign tbl_quar_start = {ENTRIES{1'b0}};
       assign tbl_quar_release = {ENTRIES{1'b0}};
-      assign tbl_qk_hold = {NREG{1'b0}};
+      assign tbl_qk_hold = hold_q;
+      assign tbl_supersede = {ENTRIES{1'b0}};
+      assign tbl_sup_valid = {NREG{1'b0}};
+      assign tbl_sup_idx = {NREG * IDX_W{1'b0}};
     end
   endgenerate
 
@@ -429,7 +497,7 @@ module cs_ort_tbl #(
 
   // entries carried per path
   localparam integer MAX_UP = NREG + 1;
-  localparam integer MAX_DOWN = NREG + NCL + 1;
+  localparam integer MAX_DOWN = 2 * NREG + NCL + 1;
   localparam integer STEP_W = $clog2(MAX_UP + MAX_DOWN + 1);
 
   reg [STEP_W-1:0] tbl_count_up  [0:1];
@@ -447,8 +515,8 @@ module cs_ort_tbl #(
   end
 
   // An entry leaves its path once, whatever meets it in the cycle. A
-  // rollback and a last good close of one entry count as one, and a rewrite
-  // of an entry that leaves or is quarantined is dropped.
+  // rollback, a supersede and a last good close of one entry count as one,
+  // and a rewrite of an entry that leaves or is quarantined is dropped.
   always @* begin
     for (r = 0; r < NREG; r = r + 1) begin
       tbl_free_counted[r] = tbl_free_valid_q[r] && tbl_occ_q[tbl_free_idx_q[r*IDX_W+:IDX_W]] &&
@@ -458,10 +526,21 @@ module cs_ort_tbl #(
           tbl_free_counted[r] = 1'b0;
       end
     end
+    for (r = 0; r < NREG; r = r + 1) begin
+      tbl_sup_counted[r] = tbl_sup_valid[r];
+      for (q = 0; q < NREG; q = q + 1) begin
+        if (tbl_free_valid_q[q] && tbl_free_idx_q[q*IDX_W+:IDX_W] == tbl_sup_idx[r*IDX_W+:IDX_W])
+          tbl_sup_counted[r] = 1'b0;
+        if (q < r && tbl_sup_valid[q] && tbl_sup_idx[q*IDX_W+:IDX_W] == tbl_sup_idx[r*IDX_W+:IDX_W])
+          tbl_sup_counted[r] = 1'b0;
+      end
+    end
     for (c = 0; c < NCL; c = c + 1) begin
       tbl_cl_counted[c] = tbl_cl_valid[c] && tbl_cl_good[c] && tbl_cl_last[c];
       for (r = 0; r < NREG; r = r + 1) begin
         if (tbl_free_valid_q[r] && tbl_free_idx_q[r*IDX_W+:IDX_W] == tbl_cl_idx[c*IDX_W+:IDX_W])
+          tbl_cl_counted[c] = 1'b0;
+        if (tbl_sup_valid[r] && tbl_sup_idx[r*IDX_W+:IDX_W] == tbl_cl_idx[c*IDX_W+:IDX_W])
           tbl_cl_counted[c] = 1'b0;
       end
       for (q = 0; q < c; q = q + 1) begin
@@ -474,6 +553,7 @@ module cs_ort_tbl #(
     for (r = 0; r < NREG; r = r + 1) begin
       if (tbl_free_valid_q[r] && tbl_free_idx_q[r*IDX_W+:IDX_W] == tbl_rw_idx_q)
         tbl_rw_leave = 1'b1;
+      if (tbl_sup_valid[r] && tbl_sup_idx[r*IDX_W+:IDX_W] == tbl_rw_idx_q) tbl_rw_leave = 1'b1;
     end
     for (c = 0; c < NCL; c = c + 1) begin
       if (tbl_cl_valid[c] && tbl_cl_good[c] && tbl_cl_last[c] && tbl_cl_idx[c*IDX_W+:IDX_W] == tbl_rw_idx_q)
@@ -493,6 +573,10 @@ module cs_ort_tbl #(
       if (tbl_free_counted[r]) begin
         if (tbl_path_q[tbl_free_idx_q[r*IDX_W+:IDX_W]])
           tbl_count_down[1] = tbl_count_down[1] + 1'b1;
+        else tbl_count_down[0] = tbl_count_down[0] + 1'b1;
+      end
+      if (tbl_sup_counted[r]) begin
+        if (tbl_path_q[tbl_sup_idx[r*IDX_W+:IDX_W]]) tbl_count_down[1] = tbl_count_down[1] + 1'b1;
         else tbl_count_down[0] = tbl_count_down[0] + 1'b1;
       end
     end

@@ -1050,11 +1050,12 @@ def request_key(tlp):
 
 @cocotb.test()
 async def test_key_quarantine(dut):
-    """A request whose key is quarantined waits, and the other queues, the other
-    classes of its source and other requesters pass at full rate."""
+    """A request whose key the tracker holds waits, and the other queues, the
+    other classes of its source and other requesters pass at full rate. Every
+    egress but the management port asks."""
     h = Harness(dut, 26, ready_rate=1.0)
     await h.start()
-    upstream = h.port < UP_PORTS
+    checked = not h.mgmt
     before = h.traffic(30, sources=[2, 3, 4, 5])
     held = h.add(Tlp(h.rng, 3, CLS_NP, length=0, digest=False))
     behind = h.add(Tlp(h.rng, 3, CLS_NP, length=0, digest=False))
@@ -1074,9 +1075,9 @@ async def test_key_quarantine(dut):
     for _ in range(200):
         await h.step()
     sent = {beats[1] for beats in h.delivered if len(beats) > 1}
-    if upstream:
+    if checked:
         if held.key() in sent or behind.key() in sent:
-            errors.append("a request with a quarantined key, or one behind it, was sent")
+            errors.append("a request with a held key, or one behind it, was sent")
         missing = [(t.src, t.cls, t.serial) for t in before + others if t.key() not in sent]
         if missing:
             errors.append(f"{len(missing)} tlps of other queues did not pass: {missing[:8]}")
@@ -1090,9 +1091,9 @@ async def test_key_quarantine(dut):
     h.quarantine.clear()
     await h.run_until_done()
     errors += h.check(before + [held, behind] + others)
-    if not upstream and h.qk_queries:
-        errors.append("a downstream or management egress checked a key")
-    if upstream:
+    if not checked and h.qk_queries:
+        errors.append("the management egress checked a key")
+    if checked:
         nps = sum(1 for t in before + [held, behind] + others if t.cls == CLS_NP)
         if h.tracker.keys != nps:
             errors.append(f"{h.tracker.keys} tracker keys for {nps} requests")
@@ -1330,8 +1331,7 @@ async def test_mixed_tight_credits(dut):
 @cocotb.test()
 async def test_read_latency(dut):
     """Cycles from the request to the first beat of a lone read on an idle
-    egress. An upstream egress checks the key first, which costs at most two
-    cycles more."""
+    egress, two of them for the key check."""
     port = int(os.environ.get("EGR_PORT", "2"))
     if port > 2:
         return
@@ -1351,8 +1351,7 @@ async def test_read_latency(dut):
     errors = h.check([read])
     latency = marks.get("sop", 0) - marks.get("req", 0)
     dut._log.info(f"read from request to first beat: {latency} cycles on port {port}")
-    # the slot egress figure, plus the key check on an upstream egress
-    bound = 4 + (2 if port < UP_PORTS else 0)
+    bound = 6
     if latency > bound:
         errors.append(f"{latency} cycles from request to first beat, above {bound}")
     finish(h, errors)

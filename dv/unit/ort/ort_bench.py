@@ -125,8 +125,9 @@ class OrtBench:
         dut.fo_ort_rw_path.value = walk.get("rw_path", 0)
         dut.fo_ort_cp_valid.value = walk.get("cp_valid", 0)
         dut.fo_ort_cp_idx.value = walk.get("cp_idx", 0)
-        dut.egr_ort_qk_valid.value = _pack([int(e in self.d_qk) for e in range(2)], 1)
-        dut.egr_ort_qk_key.value = _pack([self.d_qk.get(e, 0) for e in range(2)], 26)
+        checks = len(dut.egr_ort_qk_valid)
+        dut.egr_ort_qk_valid.value = _pack([int(e in self.d_qk) for e in range(checks)], 1)
+        dut.egr_ort_qk_key.value = _pack([self.d_qk.get(e, 0) for e in range(checks)], 26)
         links = [self.d_link.get(p, (0, 0, 0)) for p in range(2)]
         dut.ing_ort_ln_valid.value = _pack([int(p in self.d_link) for p in range(2)], 1)
         dut.ing_ort_ln_taken.value = _pack([link[2] for link in links], 1)

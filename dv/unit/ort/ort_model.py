@@ -227,6 +227,14 @@ class Table:
         e = self.slots.pop(idx)
         assert not e.keyed
 
+    def supersede(self, key):
+        """A new request of a key that a live entry still holds frees it."""
+        e = self.find(key)
+        if e is not None:
+            assert not e.locked
+            del self.slots[e.idx]
+        return e
+
     def find(self, key):
         for e in self.slots.values():
             if e.keyed and e.key == key:

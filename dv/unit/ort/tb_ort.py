@@ -470,7 +470,7 @@ async def held(bench, key):
     """Ask both upstream egresses whether a key is quarantined."""
     bench.d_qk = {0: key, 1: key}
     await bench.tick()
-    holds = int(bench.dut.ort_egr_qk_hold.value)
+    holds = int(bench.dut.ort_egr_qk_hold.value) & 3
     assert holds in (0, 3), f"the two query ports disagree: {holds}"
     return holds == 3
 
@@ -517,7 +517,6 @@ async def quarantine_write_off(dut):
     key = rid << 10 | tag
     hdr = request_header(FMT_3DW_D, TYPE_FETCHADD, rid, tag, 2, 0xF, 0xF, 0x100)
     idx = await commit_now(bench, UP0, hdr)
-    assert not await held(bench, key)
     await mark_copy(bench, idx)
     await pass_cpl(bench, UP0, completion_header(rid, tag, 8, 0, CPL_CA))
     assert await held(bench, key), "written-off key not quarantined"
@@ -1137,3 +1136,77 @@ async def count_reserve_meets_rewrite(dut):
     await bench.check_state()
     finish(bench)
 
+
+@cocotb.test()
+async def stale_key_superseded(dut):
+    """An upstream entry whose answer can no longer arrive (its requester was
+    reset) is superseded by a new request that reuses its key: the new request
+    is the only live entry of the key and its completions update it. While a
+    completion of the old entry is in flight the new request is held."""
+    bench = OrtBench(dut)
+    await bench.start()
+    rid, tag = 0x0900, 9
+    key = rid << 10 | tag
+    old_hdr = mem_read(rid, tag, 64, addr=0x2000)
+    old = await commit_now(bench, UP1, old_hdr)
+    await pass_cpl(bench, UP1, completion_parts(old_hdr, 64)[0])
+
+    # a part of the old request locks the entry in the cycle of the check,
+    # and while it is locked the key is held
+    bench.lookup(UP1, completion_parts(old_hdr, 64)[1])
+    await bench.tick()
+    assert await held(bench, key), "a reused key met an entry locked meanwhile"
+    assert bench.last_answers[UP1] == "hit"
+    assert await held(bench, key), "a reused key met a locked entry and was not held"
+    bench.close(UP1, True)
+    await bench.tick()
+
+    # then the old request is given up and its key reused
+    assert not await held(bench, key), "a reused key of an unlocked entry was held"
+    bench.up.supersede(key)
+    await bench.tick()
+    new_hdr = mem_read(rid, tag, 32, addr=0x6000)
+    new = await commit_now(bench, UP1, new_hdr)
+    assert new != old
+    await bench.check_state()
+    for part in completion_parts(new_hdr, 64):
+        await pass_cpl(bench, UP1, part)
+    assert bench.up.find(key) is None
+    await pass_cpl(bench, UP1, completion_parts(old_hdr, 64)[2], "stale")
+    await bench.check_state()
+    finish(bench)
+
+
+@cocotb.test()
+async def slot_key_twice_in_order(dut):
+    """A slot receives a second read with the key of one still live in its
+    table (a failover re-issue that the host reflects back down). The second
+    read is held until the first is answered, then tracked and answered on
+    its own entry."""
+    bench = OrtBench(dut)
+    await bench.start()
+    slot = 3
+    port = DS0 + slot
+    rid, tag = 0x0200, 0x5A
+    key = rid << 10 | tag
+    first = mem_read(rid, tag, 32, addr=0x9000)
+    second = mem_read(rid, tag, 16, addr=0x9000 + 0x50)
+    await commit_now(bench, port, first)
+
+    async def slot_held():
+        bench.d_qk = {port: key}
+        await bench.tick()
+        return bool(int(dut.ort_egr_qk_hold.value) >> port & 1)
+
+    parts = completion_parts(first, 64)
+    for part in parts:
+        assert await slot_held(), "a key live in the slot table was not held"
+        await pass_cpl(bench, port, part)
+    await bench.tick()
+    assert not await slot_held(), "the key was held after its request was answered"
+    idx = await commit_now(bench, port, second)
+    for part in completion_parts(second, 64):
+        await pass_cpl(bench, port, part)
+    assert idx not in bench.ds[slot].slots
+    await bench.check_state()
+    finish(bench)

@@ -35,6 +35,8 @@ TESTS = [
     "count_retire_meets_rewrite",
     "count_rollback_meets_rewrite",
     "count_reserve_meets_rewrite",
+    "stale_key_superseded",
+    "slot_key_twice_in_order",
 ]
 
 
