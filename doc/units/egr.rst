@@ -154,8 +154,8 @@ Transmitter
 -----------
 
 The descriptor ring holds 16 TLPs, enough for one TLP a cycle from the
-choice to the last beat with the key check of a non-posted request. A descriptor is
-written into the ring in its arrival cycle with its decoded sizes (header
+choice to the last beat with the key check of a non-posted request. A
+descriptor is written into the ring in its arrival cycle with its decoded sizes (header
 dwords, payload dwords, cells, lines, beats, digest position). Its header
 parity is checked there. A payload line is one beat of cells (one cell x8,
 two cells x16). On an x16 egress the two readers take the cells of the ring
@@ -272,8 +272,8 @@ Key check
 Every egress but the management port checks the key (requester ID and 10-bit
 tag) of every non-posted request against the tracker table of its target
 before the request is sent, and holds the request when the tracker answers
-so (Request tracker (cs_ort), Key check). The check covers requests whose descriptor was correctable and whose
-header dwords 0 and 1 passed their parity, and drained requests are not
+so (Request tracker (cs_ort), Key check). The check covers requests whose
+descriptor was correctable and whose header dwords 0 and 1 passed their parity, and drained requests are not
 checked. The key is known only from the descriptor, which arrives with the
 crossbar's answer, so the check follows the grant. The key is registered onto
 ``egr_ort_qk_key`` in the cycle after the descriptor is written into the ring,

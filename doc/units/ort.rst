@@ -557,23 +557,25 @@ Timing
 ------
 
 Synthesis of the unit (``make synth-unit UNIT=ort``) at the slow corner meets
-the 2.5 ns clock with 144 ps to spare (912,781 cells, 125,619 of them
-registers, 123,422 um2). The worst paths of the path report are listed below.
+the 2.5 ns clock with 159 ps to spare (914,587 cells, 116,945 of them
+registers, 122,806 um2). The worst paths of the path report are listed below.
 
 ==============================  =====================  ==========  =====
 from                            to                     slack (ps)  depth
 ==============================  =====================  ==========  =====
-``lk_hdr_p1``                   ``g_pend.sec_q``              144     43
-``lk_hdr_p1``                   ``stale_count_q``             155     44
-``lk_hdr_p1``                   ``g_pend.void_q``             159     41
+``ing_ort_cl_valid``            ``u_up.tbl_count_q``          159     25
+``ing_ort_cl_valid``            ``g_pend.key_q``              178     18
+``sh_key_p1``                   ``g_pend.last_q``             194     47
 ==============================  =====================  ==========  =====
 
-All three start at UP0's registered lookup header. The first reaches the new
-hold of a slot whose shared-port lookup meets the entry that UP0 takes, the
-second that slot's stale count and the third UP0's own new hold. The
-estimate of the layout (wires, clock tree and port buffers) leaves 69 ps. Neither the row check of the walks nor the order marks are among
-the 200 worst endpoints, which all have more than 286 ps. The key compare of
-cycle 1 of a lookup
+The first is a close of UP0 reaching the path count, the second the write of
+a new hold behind a close, the third the longest path between registers, a
+lookup of the shared port reaching a new hold. The estimate of the layout
+(wires, clock tree and port buffers) leaves 36 ps. The row check of the walks
+is not among the 200 worst endpoints, so its slack exceeds 255 ps. A
+rollback and a supersede reach the path count from registered one-hot vectors
+of their entries, because a decode of the registered index in front of the
+path compare did not meet the clock. The key compare of cycle 1 of a lookup
 is a compare against 1024 entries, the one-hot reduction to an index, the
 index compare with three closes and the lock decision. The holds of an ingress are judged in parallel with that compare,
 with the head of each queue in a fixed slot, and a close of the same cycle

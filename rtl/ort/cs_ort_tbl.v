@@ -135,6 +135,8 @@ module cs_ort_tbl #(
   // rollbacks and path rewrites, one cycle after the ports
   reg     [      NREG-1:0] tbl_free_valid_q;
   reg     [NREG*IDX_W-1:0] tbl_free_idx_q;
+  reg     [   ENTRIES-1:0] tbl_free_vec_q   [   0:NREG-1];
+  reg     [      NREG-1:0] tbl_free_down    [        0:1];
   reg                      tbl_rw_valid_q;
   reg     [     IDX_W-1:0] tbl_rw_idx_q;
   reg                      tbl_rw_path_q;
@@ -159,6 +161,7 @@ module cs_ort_tbl #(
   wire    [   ENTRIES-1:0] tbl_quar_release;
   wire    [   ENTRIES-1:0] tbl_supersede;
   wire    [      NREG-1:0] tbl_sup_valid;
+  wire    [    2*NREG-1:0] tbl_sup_down;
   wire    [NREG*IDX_W-1:0] tbl_sup_idx;
 
   // walk
@@ -331,7 +334,7 @@ module cs_ort_tbl #(
       end
     end
     for (r = 0; r < NREG; r = r + 1) begin
-      if (tbl_free_valid_q[r]) tbl_rollback[tbl_free_idx_q[r*IDX_W+:IDX_W]] = 1'b1;
+      tbl_rollback = tbl_rollback | tbl_free_vec_q[r];
     end
   end
 
@@ -381,7 +384,12 @@ module cs_ort_tbl #(
       reg [      NREG-1:0] sup_valid_q;
       reg [NREG*IDX_W-1:0] sup_idx_q;
       reg [      NREG-1:0] sup_cancel;
-      reg [   ENTRIES-1:0] sup_vec;
+      reg [   ENTRIES-1:0] sup_next    [0:NREG-1];
+      reg [   ENTRIES-1:0] sup_vec_q   [0:NREG-1];
+      reg [   ENTRIES-1:0] sup_live    [0:NREG-1];
+      reg [   ENTRIES-1:0] sup_any;
+      reg [      NREG-1:0] sup_down0;
+      reg [      NREG-1:0] sup_down1;
 
       always @* begin
         live_idx = {NREG * IDX_W{1'b0}};
@@ -401,31 +409,45 @@ module cs_ort_tbl #(
         end
       end
 
+      always @* begin
+        for (r = 0; r < NREG; r = r + 1) begin
+          sup_next[r] = {ENTRIES{1'b0}};
+          if (tbl_qk_valid[r] && !key_match[r] && !key_busy[r]) sup_next[r] = key_eq[r] & ~tbl_quar;
+        end
+      end
+
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           hold_q      <= {NREG{1'b0}};
           sup_valid_q <= {NREG{1'b0}};
           sup_idx_q   <= {NREG * IDX_W{1'b0}};
+          for (r = 0; r < NREG; r = r + 1) sup_vec_q[r] <= {ENTRIES{1'b0}};
         end else begin
           hold_q      <= (key_match | key_busy) & tbl_qk_valid;
           sup_valid_q <= key_live & ~key_match & ~key_busy & tbl_qk_valid;
           sup_idx_q   <= live_idx;
+          for (r = 0; r < NREG; r = r + 1) sup_vec_q[r] <= sup_next[r];
         end
       end
 
-      // an entry that a lookup locked meanwhile is kept and the request held
+      // An entry that a lookup locked meanwhile is kept and the request held.
+      // The supersede is kept as a registered vector, because a decode of the
+      // index lies on the compare path of the lookups and on the count.
       always @* begin
-        sup_vec = {ENTRIES{1'b0}};
+        sup_any = {ENTRIES{1'b0}};
         for (r = 0; r < NREG; r = r + 1) begin
-          sup_cancel[r] = tbl_lock_q[sup_idx_q[r*IDX_W+:IDX_W]] ||
-              tbl_quar[sup_idx_q[r*IDX_W+:IDX_W]] || !tbl_keyv_q[sup_idx_q[r*IDX_W+:IDX_W]];
-          if (sup_valid_q[r] && !sup_cancel[r]) sup_vec[sup_idx_q[r*IDX_W+:IDX_W]] = 1'b1;
+          sup_live[r] = sup_vec_q[r] & tbl_keyv_q & ~tbl_quar & ~tbl_lock_q;
+          sup_cancel[r] = ~|sup_live[r];
+          sup_any = sup_any | sup_live[r];
+          sup_down0[r] = |(sup_live[r] & ~tbl_path_q);
+          sup_down1[r] = |(sup_live[r] & tbl_path_q);
         end
       end
 
       assign tbl_qk_hold   = hold_q | (sup_valid_q & sup_cancel);
-      assign tbl_supersede = sup_vec;
+      assign tbl_supersede = sup_any;
       assign tbl_sup_valid = sup_valid_q & ~sup_cancel;
+      assign tbl_sup_down  = {sup_down1, sup_down0};
       assign tbl_sup_idx   = sup_idx_q;
     end else begin : g_no_quar
       // a request whose key is live in a slot table waits until that entry
@@ -454,6 +476,7 @@ module cs_ort_tbl #(
       assign tbl_qk_hold = hold_q;
       assign tbl_supersede = {ENTRIES{1'b0}};
       assign tbl_sup_valid = {NREG{1'b0}};
+      assign tbl_sup_down = {2 * NREG{1'b0}};
       assign tbl_sup_idx = {NREG * IDX_W{1'b0}};
     end
   endgenerate
@@ -519,12 +542,15 @@ module cs_ort_tbl #(
   // and a rewrite of an entry that leaves or is quarantined is dropped.
   always @* begin
     for (r = 0; r < NREG; r = r + 1) begin
-      tbl_free_counted[r] = tbl_free_valid_q[r] && tbl_occ_q[tbl_free_idx_q[r*IDX_W+:IDX_W]] &&
-          !tbl_quar[tbl_free_idx_q[r*IDX_W+:IDX_W]];
+      tbl_free_counted[r] = 1'b1;
       for (q = 0; q < r; q = q + 1) begin
-        if (tbl_free_counted[q] && tbl_free_idx_q[q*IDX_W+:IDX_W] == tbl_free_idx_q[r*IDX_W+:IDX_W])
+        if (tbl_free_valid_q[q] && tbl_free_idx_q[q*IDX_W+:IDX_W] == tbl_free_idx_q[r*IDX_W+:IDX_W])
           tbl_free_counted[r] = 1'b0;
       end
+      tbl_free_down[0][r] = tbl_free_counted[r] &&
+          |(tbl_free_vec_q[r] & tbl_occ_q & ~tbl_quar & ~tbl_path_q);
+      tbl_free_down[1][r] = tbl_free_counted[r] &&
+          |(tbl_free_vec_q[r] & tbl_occ_q & ~tbl_quar & tbl_path_q);
     end
     for (r = 0; r < NREG; r = r + 1) begin
       tbl_sup_counted[r] = tbl_sup_valid[r];
@@ -556,7 +582,8 @@ module cs_ort_tbl #(
       if (tbl_sup_valid[r] && tbl_sup_idx[r*IDX_W+:IDX_W] == tbl_rw_idx_q) tbl_rw_leave = 1'b1;
     end
     for (c = 0; c < NCL; c = c + 1) begin
-      if (tbl_cl_valid[c] && tbl_cl_good[c] && tbl_cl_last[c] && tbl_cl_idx[c*IDX_W+:IDX_W] == tbl_rw_idx_q)
+      if (tbl_cl_valid[c] && tbl_cl_good[c] && tbl_cl_last[c] &&
+          tbl_cl_idx[c*IDX_W+:IDX_W] == tbl_rw_idx_q)
         tbl_rw_leave = 1'b1;
     end
     tbl_rw_apply = tbl_rw_valid_q && tbl_occ_q[tbl_rw_idx_q] && !tbl_quar[tbl_rw_idx_q] &&
@@ -570,15 +597,10 @@ module cs_ort_tbl #(
     end
     for (r = 0; r < NREG; r = r + 1) begin
       if (tbl_rsv_take[r]) tbl_count_up[r] = tbl_count_up[r] + 1'b1;
-      if (tbl_free_counted[r]) begin
-        if (tbl_path_q[tbl_free_idx_q[r*IDX_W+:IDX_W]])
-          tbl_count_down[1] = tbl_count_down[1] + 1'b1;
-        else tbl_count_down[0] = tbl_count_down[0] + 1'b1;
-      end
-      if (tbl_sup_counted[r]) begin
-        if (tbl_path_q[tbl_sup_idx[r*IDX_W+:IDX_W]]) tbl_count_down[1] = tbl_count_down[1] + 1'b1;
-        else tbl_count_down[0] = tbl_count_down[0] + 1'b1;
-      end
+      if (tbl_free_down[0][r]) tbl_count_down[0] = tbl_count_down[0] + 1'b1;
+      if (tbl_free_down[1][r]) tbl_count_down[1] = tbl_count_down[1] + 1'b1;
+      if (tbl_sup_counted[r] && tbl_sup_down[r]) tbl_count_down[0] = tbl_count_down[0] + 1'b1;
+      if (tbl_sup_counted[r] && tbl_sup_down[NREG+r]) tbl_count_down[1] = tbl_count_down[1] + 1'b1;
     end
     for (c = 0; c < NCL; c = c + 1) begin
       if (tbl_cl_counted[c]) begin
@@ -610,6 +632,19 @@ module cs_ort_tbl #(
       tbl_rw_valid_q   <= tbl_rw_valid;
       tbl_rw_idx_q     <= tbl_rw_idx;
       tbl_rw_path_q    <= tbl_rw_path;
+    end
+  end
+
+  // A rollback is decoded at the port, because a decode of the registered
+  // index and the path compare behind it did not meet 2.5 ns.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (r = 0; r < NREG; r = r + 1) tbl_free_vec_q[r] <= {ENTRIES{1'b0}};
+    end else begin
+      for (r = 0; r < NREG; r = r + 1) begin
+        tbl_free_vec_q[r] <= {ENTRIES{1'b0}};
+        if (tbl_free_valid[r]) tbl_free_vec_q[r][tbl_free_idx[r*IDX_W+:IDX_W]] <= 1'b1;
+      end
     end
   end
 
