@@ -76,6 +76,8 @@ async def completer_abort_leaves_requester_live(dut):
     statuses = {answer.tag: answer.status for answer in answers}
     if statuses != {tag: CPL_CA for tag in HELD_TAGS + (LATE_TAG,)}:
         problems.append(f"slot 0's reads ended with statuses {statuses}, Completer Abort expected")
+    env.ports[1 + TARGET].intercept = None
+    env.ports[1 + REQUESTER].intercept = None
     status = await slot_status(env, REQUESTER)
     if status & SLOT_CONTAINED or env.ds.read("link_disable") >> REQUESTER & 1:
         problems.append(f"slot 0 contained, SLOT_STS {status:#010x}, slot 1 contained at cycle "
@@ -87,8 +89,6 @@ async def completer_abort_leaves_requester_live(dut):
         await endpoint.mem_write(address, data)
         if await endpoint.mem_read(address, 64) != data:
             problems.append("slot 0 read back other data after the Completer Aborts")
-    env.ports[1 + TARGET].intercept = None
-    env.ports[1 + REQUESTER].intercept = None
     await env.drain(limit=20000)
     regions.report()
     env.check()
