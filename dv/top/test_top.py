@@ -138,20 +138,6 @@ assert not unknown, f"not a top-level test: {sorted(unknown)}"
 # tests that fail on the current RTL stay in the suite as expected failures,
 # by name or by (build, name); doc/known_issues.rst gives the reasons
 KNOWN_FAILING = {
-    "ack_latency_after_write_bursts_up0": "an ACK that leaves as a TLP's check ends drops that TLP's ACK",
-    "ack_latency_after_write_bursts_ds1": "an ACK that leaves as a TLP's check ends drops that TLP's ACK",
-    "nak_after_cut_short_tlp_up0": "a NAK scheduled as an ACK leaves is lost and never sent",
-    "nak_after_cut_short_tlp_ds1": "a NAK scheduled as an ACK leaves is lost and never sent",
-    "ack_latency_under_full_size_transmit_mps256": "the ACK timer leaves no time for the wait behind a full TLP",
-    "ack_latency_under_full_size_transmit_mps512": "the ACK timer leaves no time for the wait behind a full TLP",
-    "completer_abort_leaves_requester_live": "a Completer Abort answered to a slot's request contains the slot",
-    "locked_read_answered_with_locked_completion": "the UR answer to a slot's MRdLk is a Cpl, not a CplLk",
-    "slot_error_message_serr_gating": "a slot's error message goes upstream whatever the SERR# Enable bits",
-    "hot_reset_tracked_read_tag_reused": "a stale upstream entry kept over a hot reset shares its key with a new one",
-    "failover_late_answers_beside_reissues": "a retire and a path rewrite of one entry in a cycle miscount the paths",
-    "failover_split_completion_order_512": "parts of one read queued at both upstream ingresses leave interleaved",
-    "failover_split_completion_order_1024": "parts of one read queued at both upstream ingresses leave interleaved",
-    "redirected_peer_reads_across_failover": "a slot's table accepts a reflected re-issue whose key is still live",
 }
 
 
