@@ -138,12 +138,13 @@ Targets not met
        crossbar into a queue's candidate (``voq_xb_cand``, -343 ps), which
        needs a registered request in the crossbar, and the ingress's ready
        into the data link layer's receive buffer (``rxb_win_q``, -331 ps).
-       doc/synthesis.rst gives the run. Every unit but the ingress and the
-       ordering queues meets 2.5 ns alone.
+       doc/synthesis.rst gives the run. Every unit but the ingress, the
+       ordering queues and the slot egress meets 2.5 ns alone.
    * - every unit meets 2.5 ns at the slow corner alone (``make
        synth-unit``)
      - ingress -23 ps (path report), 3 ps to spare in the layout estimate,
-       and ordering queues -16 ps and 100 ps, on ``def7c2f``
+       ordering queues -16 ps and 100 ps, on ``e3330cd``, and slot egress
+       -16 ps and 35 ps, on ``210a529``
      - The room check of the ingress's link decision, from
        ``u_link.head_cls_q`` to ``u_link.g_room[1].data_left_q``, is 36
        cells deep and ends in a carry chain of 11 full adders
@@ -159,84 +160,7 @@ Targets not met
 Failing tests
 -------------
 
-Each test below fails on the current RTL and is listed in ``KNOWN_FAILING``.
-The cycles are those of the team simulator with the test's own seed.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
-   * - test
-     - failure and reason
-   * - ``ack_latency_after_write_bursts_up0``, ``ack_latency_after_write_bursts_ds1``
-     - The last write of a burst is acknowledged only when the next burst
-       arrives, 326 cycles later on UP0 (sequence 503, cycle 22655) and 330
-       on slot 1 (sequence 138, cycle 23301), and a write followed by another
-       waits for the timer of the later one (30 cycles on UP0 against a
-       limit of 144 symbol times). In a cycle in which an ACK or NAK leaves,
-       the receiver clears its pending ACK and timer and drops the ACK of a
-       TLP whose check ends in that cycle.
-   * - ``nak_after_cut_short_tlp_up0``, ``nak_after_cut_short_tlp_ds1``
-     - No NAK is sent for a TLP cut short 20 cycles after a good write on
-       UP0 (sequence 479, cycle 26735) and 24 cycles after it on slot 1
-       (sequence 97, cycle 28221). The NAK is lost in the same way as the
-       ACK above, and NAK_SCHEDULED stays set, so no later TLP schedules it
-       and the partner waits for its replay timer.
-   * - ``ack_latency_under_full_size_transmit_mps256``,
-       ``ack_latency_under_full_size_transmit_mps512``
-     - While the switch sends full-size TLPs back to back to slot 1, its
-       ACKs on that slot leave 41 and 42 cycles after the TLP (limit 203 symbol times at 256 bytes, 182 at
-       512 bytes). At 512 bytes UP0's ACKs leave up to 38 cycles after the
-       TLP (limit 182). The ACK timer runs to the limit less the pipeline
-       cycles and leaves nothing for the wait of the DLLP behind a TLP of
-       the Max Payload Size.
-   * - ``completer_abort_leaves_requester_live``
-     - Slot 0 is contained 17 cycles after slot 1 (SLOT_STS 00000081,
-       cycle 20027), so its four reads of the contained slot 1 are never
-       answered. The switch's own Completer Abort to slot 0's request is
-       logged in slot 0's bridge as an unmasked uncorrectable error, and the
-       uncorrectable trigger takes it, while it takes no Unsupported Request
-       or ACS Violation that the switch answers.
-   * - ``locked_read_answered_with_locked_completion``
-     - A slot's one-dword MRdLk to host memory is answered with Unsupported
-       Request from the slot's bridge (0200h) as a Cpl (type 01010b, cycle
-       14561) where a locked read takes a CplLk (01011b). The ingress uses
-       the Cpl type for every completion it synthesizes.
-   * - ``slot_error_message_serr_gating``
-     - A slot's ERR_NONFATAL is forwarded upstream under every combination
-       of SERR# Enable in the Bridge Control of the slot's bridge and of
-       the upstream bridge, and Received System Error is never set. The
-       ingress routes a message to the root complex from a slot straight
-       upstream, past the gated forwarding of the error unit.
-   * - ``hot_reset_tracked_read_tag_reused``
-     - ``a_hit_keyed`` of the upstream tracker table fails at 99,682 ns
-       (cycle 39,873), when a completion of the read that reuses slot 0's
-       tag 9 after the hot reset is looked up. The read of that tag which
-       was partly answered at the hot reset keeps its entry, because the
-       rest of its answer arrives after the bus numbers were cleared and is
-       dropped. The lookup ORs the indices of both live entries with the key.
-   * - ``failover_late_answers_beside_reissues``
-     - ``a_path0_count`` of the upstream tracker table fails at 63,910 ns
-       (cycle 25,564), 135 cycles after UP0 went DL-down with 60 reads
-       tracked, while the host answers them on UP1 beside their re-issues.
-       The count update takes the retire of an entry by its last completion
-       and the rewrite of the same entry's path in one cycle, so the old
-       path loses two and the new path gains one for an entry that is gone.
-   * - ``failover_split_completion_order_512``,
-       ``failover_split_completion_order_1024``
-     - The parts of one read that wait for slot 1 at the ingress of UP0 and
-       at that of UP1 reach the slot interleaved (Byte Counts 512, 448, 192,
-       384 and so on, and 1024, 960, 448, 896 and so on, from cycle 20,794),
-       so the slot receives a Byte Count of 192 while 384 bytes remain. The
-       slot's egress takes the two queues in any order once the tracker has
-       counted both, and does not keep the order of the tracker updates.
-   * - ``redirected_peer_reads_across_failover``
-     - ``a_hit_keyed`` of slot 1's tracker table fails at 55,755 ns (cycle
-       22,302), 420 cycles after UP0 went DL-down. The reads of slot 0 that
-       the switch re-issues on UP1 are turned back down to slot 1 by the
-       host while their first copies are still live in slot 1's table,
-       which accepts a request whose key is live, and the lookup ORs the
-       indices of both entries.
+No test fails on the current RTL, and ``KNOWN_FAILING`` is empty.
 
 Registered boundaries
 ---------------------
@@ -377,9 +301,11 @@ Weaknesses
        beyond the TLPs in flight and its head. A refused blind request costs a
        request slot and a round-robin turn. The quarantine check is made after
        the crossbar's grant, because the queues offer no key, so a held key
-       costs one rollback of the egress and an upstream read leaves 6 cycles
-       after its request against 4 at a slot egress. One held key is kept per
-       source. A TLP that the data link layer takes after a rollback walk has
+       costs one rollback of the egress, and a read leaves 6 cycles after its
+       request at every egress but the management port. One held key is kept
+       per source. The slot egress's worst path, from the arbiter's
+       ``req_again_q`` to ``pend_again_q``, misses 2.5 ns by 16 ps in its unit
+       synthesis since its ring grew to 16 entries for the key check. A TLP that the data link layer takes after a rollback walk has
        started would still be returned; this was not seen in a test, and the
        checker's ``a_list_bound`` would catch it. Both egress variants have 8
        ps to spare in the layout estimate of their unit runs.
@@ -393,7 +319,16 @@ Weaknesses
        slot does not chain holds on the upstream entry, so split completions of
        redirected peer reads still wait for each other. Corrected rows of UP1's
        region count on UP0's share of the correctable error count. A row read
-       by a walk that is then disabled is not counted.
+       by a walk that is then disabled is not counted. The key check of an
+       egress compares a request's key with the keyed entries of the target
+       table only, so two requests with one key that are both checked before
+       either is committed (a reflected re-issue that reaches a slot while the
+       first copy still waits in that slot's queue) can still be tracked on
+       two live entries; no test drives that case. An upstream entry left by a
+       hot reset keeps its place until its tag is used again. Parts of a read
+       looked up through the slots' shared port are not held in order against
+       parts on UP0 and UP1, which can meet only if the ACS redirect settings
+       change while a peer read is outstanding.
    * - cs_ing
      - The link decision is one cycle later than before its outputs were
        registered, events and credit reports leave two cycles after it, a
@@ -460,10 +395,19 @@ Weaknesses
        link error model runs online only, because the trace does not carry
        bad DLLPs and ``rx_err`` cycles, and it treats an ACK within 30 cycles
        of a replay timer expiry as uncertain, because the pipeline latencies
-       between the MAC interface and the timer are not specified.
+       between the MAC interface and the timer are not specified. In a
+       top-level run that sent PM_PME beside error messages of a slot, which
+       now reach the host through the management port, the online check
+       reported a PM_PME passing forwarded error messages that had already
+       reached the host, while the offline trace check of the same run found
+       nothing. The test sends no PM_PME, and the difference was not
+       resolved.
    * - top-level tests
      - Most tests run on one stimulus seed, each from its own random initial
-       state. Only the ingress checker's reset property checks the first clock
+       state. The top-level tests of duplicate completions and of completions
+       dropped behind a bad LCRC pass on the RTL before the drop records of the
+       ordering queues were given room, so the overflow of those records is
+       shown only by the queue and ingress unit tests. Only the ingress checker's reset property checks the first clock
        edge in reset; the other properties are off while the reset is low.
        ``config_apb_same_register`` sweeps 24 relative timings but cannot show
        that it hit the exact coincident cycle. No peer AtomicOps are driven,

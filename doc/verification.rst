@@ -1278,8 +1278,8 @@ Tests in CI
 The test stage of that run held about 250 minutes of worker time: 16 and 26
 minutes for the two switch builds, 36 for the unit tests, 10 for the
 harness and reference switch runs and 164 for the top-level tests. To bring
-it to about 120, CI builds the four-slot simulator only and runs 75
-top-level tests on it:
+it to about 120, CI builds the four-slot simulator only and runs 69
+top-level tests and the ten failover case files on it:
 
 =============================  ================================================================
 group                          tests in CI
@@ -1301,7 +1301,8 @@ containment and hot swap       ``containment_link_loss``, ``containment_malforme
                                ``containment_software_link_down``,
                                ``containment_default_triggers``, ``containment_throughput``,
                                ``hot_swap_under_traffic``, ``contained_uncorrectable_request``,
-                               ``completer_abort_leaves_requester_live``
+                               ``completer_abort_leaves_requester_live``,
+                               ``peer_abort_keeps_requester_live``
 link errors                    ``link_errors_acceptance``, ``link_errors_tlp_flips_exact``,
                                ``ack_latency_after_write_bursts_up0``,
                                ``nak_after_cut_short_tlp_ds1``,
@@ -1322,7 +1323,9 @@ credits and ordering           ``ordering_backpressure``, ``credits_zero_then_bu
 configuration and resets       ``config_register_map``, ``core_reset_mid_traffic``,
                                ``hot_reset_from_host``, ``hot_reset_tracked_read_tag_reused``,
                                ``locked_read_answered_with_locked_completion``,
-                               ``slot_error_message_serr_gating``
+                               ``slot_error_message_serr_gating``,
+                               ``presetn_release_synchronized``, ``perst_release_delay``,
+                               ``presence_debounce``
 =============================  ================================================================
 
 These hold the acceptance test of every use case, every test behind a figure
