@@ -164,7 +164,11 @@ cells alone. Depth counts the cells of the worst path, the launching
 flip-flop excluded. The time is the wall time of synthesis with its reports
 and the memory its peak resident size, both from the run record
 (``run.json``). The ``apb`` row was run again on commit ``4323d4f``, which
-constrains ``pclk`` at 2,500 ps, on the same RTL.
+constrains ``pclk`` at 2,500 ps, on the same RTL. The ``ort`` row was run
+again on commit ``6b0ab0d``, with the tracker's repairs, on a machine
+loaded about twice over. The later repairs moved the unit timing of the
+ingress, the ordering queues and the slot egress as well (doc/known_issues.rst,
+Targets not met), and those units were not run again for this table.
 
 ===================  ========================================  ======= =======  =======  =======  ========  =====  =====  ======
 unit                 arguments                                 cells    flops   area     slack    estimate  depth  time   memory
@@ -184,7 +188,7 @@ egr, upstream        ``UNIT=egr SYNTH_PARAMS=PORT=0``          107,006  22,418  
 ing                  ``UNIT=ing``                               48,151  10,638    7,203      -59        14     36   12.7     313
 sbuf                 ``UNIT=sbuf``                             382,761  13,113   50,725       26        74     23   99.0   1,509
 voq                  ``UNIT=voq``                              349,555  23,319   46,946        2        13     28  141.5   1,791
-ort                  ``UNIT=ort``                              912,781 125,619  123,422      144        69     43  198.8   2,959
+ort                  ``UNIT=ort``                              980,379 130,769  131,947     -8.4        86     24  1,642   2,668
 cs_secded64_enc      ``UNIT=common UNIT_TOP=cs_secded64_enc``       92       0       17      719       499      6    0.3      62
 cs_secded64_dec      ``UNIT=common UNIT_TOP=cs_secded64_dec``      277       0       38      434       241     11    0.4      65
 ===================  ========================================  ======= =======  =======  =======  ========  =====  =====  ======

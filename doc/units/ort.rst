@@ -556,23 +556,22 @@ its requester reuses the tag.
 Timing
 ------
 
-Synthesis of the unit (``make synth-unit UNIT=ort``) at the slow corner meets
-the 2.5 ns clock with 159 ps to spare (914,587 cells, 116,945 of them
-registers, 122,806 um2). The worst paths of the path report are listed below.
+Synthesis of the unit (``make synth-unit UNIT=ort``, commit ``6b0ab0d``) at
+the slow corner misses the 2.5 ns clock by 8.4 ps in its path report
+(980,379 cells, 130,769 of them registers, 131,947 um2). The worst paths are
+listed below.
 
 ==============================  =====================  ==========  =====
 from                            to                     slack (ps)  depth
 ==============================  =====================  ==========  =====
-``ing_ort_cl_valid``            ``u_up.tbl_count_q``          159     25
-``ing_ort_cl_valid``            ``g_pend.key_q``              178     18
-``sh_key_p1``                   ``g_pend.last_q``             194     47
+``lk_hdr_p1``                   ``g_pend[3].idx_q``          -8.4     24
+``lk_hdr_p1``                   ``g_pend[3].key_q``          -6.0     24
+``lk_hdr_p1``                   ``g_pend[3].next_q``         -5.9     24
 ==============================  =====================  ==========  =====
 
-The first is a close of UP0 reaching the path count, the second the write of
-a new hold behind a close, the third the longest path between registers, a
-lookup of the shared port reaching a new hold. The estimate of the layout
-(wires, clock tree and port buffers) leaves 36 ps. The row check of the walks
-is not among the 200 worst endpoints, so its slack exceeds 255 ps. A
+All three start at UP0's registered lookup header and end in a new hold of
+the fourth hold queue. The estimate of the layout (wires, clock tree and port
+buffers) leaves 86 ps. A
 rollback and a supersede reach the path count from registered one-hot vectors
 of their entries, because a decode of the registered index in front of the
 path compare did not meet the clock. The key compare of cycle 1 of a lookup
