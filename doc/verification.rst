@@ -1941,16 +1941,12 @@ single rows.
 Run time
 ~~~~~~~~
 
-Both CI runs of the final table (Continuous integration in
-doc/known_issues.rst) were still in ``make mutants`` when the session ended,
-except the six-core run, which ended after that. It took 617 s with six
-jobs and printed ``mutants: 129 rows, 119 killed, 8 proved, 2 waived, 0
-survived, 0 unproved, 0 no build, 0 no run``. The two-core run had ended 90
-rows, none failed, so the table's whole time on two cores is not measured. An earlier run of 118 rows with two jobs, on
-the shared machine at a load of about 25 on eight cores, took 38 minutes,
-while most rows of the data link layer, egress, tracker, shared buffer and
-ordering queues still named a whole test folder. Every row now names one
-pytest case. A row of the periphery or the common cells takes 3 to 9
+``make mutants-all`` on commit ``6b0ab0d``, after the ``make formal`` of
+a CI run on the same commit and on six cores beside other jobs, took 287 s
+with six jobs and printed ``mutants: 129 rows, 119 killed, 8 proved, 2
+waived, 0 survived, 0 unproved, 0 no build, 0 no run``. The 30 rows of
+``make mutants`` took 125 s with six jobs in that CI run (27 killed, 3
+proved). A row of the periphery or the common cells takes 3 to 9
 seconds, a top-level row 20 to 110 seconds, and a row of a data link layer
 build up to four minutes, because one case runs every test of that build.
 
