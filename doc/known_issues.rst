@@ -457,47 +457,33 @@ Weaknesses
 Continuous integration
 ----------------------
 
-``.ci/run`` was run twice on clean clones with an empty HOME and a cold
-compiler cache, side by side on the eight cores of one machine: bound to
-cores 0 and 1 on commit ``e39bc84``, and bound to the other six on commit
-``363ffac``, which leaves the seven runs against the reference switch to
-the long regression and changes only documents besides. Both ran with the
-switch in the team simulator and the unit tests on Verilator.
+``.ci/run`` was run twice on clean clones of commit ``6b0ab0d`` with an
+empty HOME and a cold compiler cache, side by side on the eight cores of one
+machine that also ran layout jobs (a load of 12 to 23): bound to cores 0 and
+1, and bound to the other six. Both ran the switch-level tests in the team
+simulator and the unit tests and the two coverage runs of the switch on
+Verilator, and both passed.
 
 ==================  ================  ================
 step                two cores         six cores
 ==================  ================  ================
-``make lint``       236 s             133 s
-``make elab``       40 s              39 s
-``make test``       4,058 s (309      1,347 s (301
-                    passed)           passed)
-``make coverage``   5 s               3 s
-``make formal``     501 s             490 s
-``make mutants``    not finished      617 s
-whole run           not finished      2,661 s, passed
+``make lint``       177 s             69 s
+``make elab``       25 s              21 s
+``make test``       2,870 s           1,794 s (326
+                                      passed)
+``make coverage``   3 s               4 s
+``make formal``     232 s             278 s
+``make mutants``    165 s             125 s
+whole run           3,478 s, passed   2,309 s, passed
 ==================  ================  ================
 
-Coverage was 96.0% of lines and 97.2% of branches in both, from the unit
-tests on Verilator, with every cover bin hit. ``cs_switch.v`` was not counted
-then. ``make test`` now also builds the four-slot switch on Verilator and runs
-two tests on it to measure it, which took 344 s of wall time and 436 s of
-processor time on two cores of the shared machine and is not in the times
-above (doc/verification.rst, Line and branch coverage). On two cores the test stage
-alone took 68 minutes, the seven reference runs included, which have since
-left it for the long regression, so ``.ci/run`` misses the 80 minutes aimed
-at there. On six cores the run misses the 30 minutes aimed at for eight,
-and eight cores were not measured on their own. The unit tests on Verilator
-(the data link layer, ingress and queue benches run four to seven minutes
-each) and the top-level tests, of which about 15,000 cycles each are the
-bring-up and enumeration, hold most of the test stage.
-
-The six-core run passed in 44 minutes, and its mutant stage printed
-``129 rows, 119 killed, 8 proved, 2 waived, 0 survived``. The two-core run
-was still in ``make mutants`` when the session ended, with 90 of the 129
-rows ended and none failed, so its whole time is not measured. Up to the
-mutant stage it took 81 minutes, and the table took 617 s on six jobs, so
-the two-core run is expected near 100 minutes, within the two hours that CI
-allows but over the 80 aimed at.
+Coverage was 96.2% of lines and 97.5% of branches over 64 RTL files, with
+every cover bin hit. The two-core run took 58 minutes, within the 80 aimed
+at. The six-core run took 38 minutes and misses the 30 aimed at for eight
+cores, and eight cores were not measured on their own. The unit tests on
+Verilator (the data link layer, ingress and queue benches run four to seven
+minutes each) and the top-level tests, of which about 15,000 cycles each are
+the bring-up and enumeration, hold most of the test stage.
 
 Accepted
 --------

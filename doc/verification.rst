@@ -1377,8 +1377,8 @@ so there CI runs ``main_path`` and ``failover_acceptance_seed1`` on it
 (``FULL_IN_CI`` in ``dv/top/test_top.py``), and slots 4 to 7 and the full
 shared buffer of 4,096 cells are tested in CI again.
 
-The time of the CI set on two cores is estimated above (Builds and run
-time), not measured.
+``.ci/run`` on two cores took 3,478 s on commit ``6b0ab0d``, of which
+2,870 s were ``make test`` (doc/known_issues.rst, Continuous integration).
 
 Top-level tests that fail on the current RTL are marked as expected failures
 in ``dv/top/test_top.py`` (``KNOWN_FAILING``), so that they run in every
