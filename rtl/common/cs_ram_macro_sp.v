@@ -12,14 +12,14 @@ module cs_ram_macro_sp #(
 );
 
   // Compiler shapes: the array's depth rounded up to a power of two, and its
-  // width in equal columns of at most 576 bits, each a multiple of 8. An
+  // width in equal columns of at most 144 bits, each a multiple of 8. An
   // array without a compiler shape is tiled from the platform's macros of 64
   // or 256 rows of 256 bits.
   localparam integer SHAPE_AW = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam integer SHAPE_DEPTH = 1 << SHAPE_AW;
-  localparam integer SHAPE_COLS = (WIDTH + 575) / 576;
+  localparam integer SHAPE_COLS = (WIDTH + 143) / 144;
   localparam integer SHAPE_W = ((WIDTH + SHAPE_COLS - 1) / SHAPE_COLS + 7) / 8 * 8;
-  localparam integer SHAPE = (SHAPE_DEPTH == 32 && SHAPE_W == 576) ? 1 : 0;
+  localparam integer SHAPE = (SHAPE_DEPTH == 32 && SHAPE_W == 144) ? 1 : 0;
 
   localparam integer MACRO_DEPTH = (DEPTH <= 64) ? 64 : 256;
   localparam integer MACRO_AW = (DEPTH <= 64) ? 6 : 8;
@@ -58,8 +58,8 @@ module cs_ram_macro_sp #(
     for (row = 0; row < ROWS; row = row + 1) begin : g_row
       wire macro_ce = ram_en && (macro_row == row[ROW_W-1:0]);
       for (col = 0; col < COLS; col = col + 1) begin : g_col
-        if (SHAPE == 1) begin : g_32x576
-          fakeram7_32x576 u_macro (
+        if (SHAPE == 1) begin : g_32x144
+          fakeram7_32x144 u_macro (
               .clk    (clk),
               .ce_in  (macro_ce),
               .we_in  (ram_we),
