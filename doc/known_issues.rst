@@ -18,15 +18,14 @@ Features not built or not shown
      - state
    * - layout of every unit
      - ``make pnr`` lays out the four-slot build unit by unit, outside CI.
-       On the current RTL (``169f550``) and constraints, ``apb``,
-       ``fover``, ``xbar``, ``credit`` and ``cont`` pass every layout check,
-       recovery and removal at every asynchronous clear included. No other
-       unit was laid out with these constraints, which time the reset of
-       every unit as an input of its clock and ``pclk`` at 2.5 ns: the data
-       link layer, tracker, ordering queues, ingress, egress, error unit,
-       hot-plug controller and top level have RTL changes under way, the
-       configuration space was last laid out on ``eb35842``, and the shared
-       buffer has no layout. With the earlier constraints, which left the
+       On the current RTL (``169f550``) and constraints, ``apb``, ``hp``,
+       ``fover``, ``xbar``, ``credit``, ``cont`` and ``cfg`` pass every
+       layout check, recovery and removal at every asynchronous clear
+       included. No other unit was laid out with these constraints, which
+       time the reset of every unit as an input of its clock and ``pclk``
+       at 2.5 ns: the data link layer, tracker, ordering queues, ingress,
+       egress, error unit and top level have RTL changes under way, and the
+       shared buffer has no layout. With the earlier constraints, which left the
        unit resets untimed, ``voq_ds`` passes every layout check on the
        current RTL. ``voq_up``
        was stopped in detailed routing, because its router alone held
@@ -49,7 +48,8 @@ Features not built or not shown
        none of them was repeated. See doc/synthesis.rst (Layout).
    * - gate-level and start-from-X runs
      - ``make gate`` starts each routed netlist from X through reset. Those
-       of ``apb``, ``fover``, ``xbar``, ``credit`` and ``cont`` on the current RTL
+       of ``apb``, ``hp``, ``fover``, ``xbar``, ``credit``, ``cont`` and
+       ``cfg`` on the current RTL
        and constraints, and of ``voq_ds`` on the current RTL, leave reset
        with every one-bit output known. That of ``voq_mgmt`` on earlier
        RTL, and of ``dll_ds`` on ``1e86660``, did so too. ``dll_ds``

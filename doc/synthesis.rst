@@ -605,10 +605,12 @@ run       RTL      cells   macros  area   util  setup  hold   setup  hold   reco
                                    um2          WC     WC     BC     BC                                faults                    GB            from X
 ========  =======  ======  ======  =====  ====  =====  =====  =====  =====  ========  =======  ======  ======  ===========  ===  ====  ======  ======
 apb       4fdf67a   1,085       0    140   67%  1,602   51.5  1,749   27.9     1,752     33.2      84       0  proved       0.1   0.4  pass    pass
+hp        0315f57   2,845       0    382   55%  1,248   50.3  1,587   28.4     1,606     48.3     445       0  proved       0.2   0.4  pass    pass
 fover     4fdf67a  34,833       8  6,524   43%    548   50.6    990   24.9     1,097     74.7     352       0  proved       1.3   0.7  pass    pass
 xbar      4fdf67a  29,414       0  3,346   42%    183   59.4    799   28.1     1,663     39.4     147       0  proved       2.5   1.2  pass    pass
 credit    4fdf67a  36,303       0  4,555   39%    406   87.7  1,124   29.2     1,234     61.2   3,683       0  proved       1.2   1.0  pass    pass
 cont      4fdf67a   5,671       0    593   49%    686   54.5  1,152   29.1     1,621     52.4      70       0  proved       0.5   0.4  pass    pass
+cfg       0315f57  17,681       0  2,195   42%    854   59.7  1,134   27.0     1,385     38.6   1,711       0  proved       0.6   0.4  pass    pass
 ========  =======  ======  ======  =====  ====  =====  =====  =====  =====  ========  =======  ======  ======  ===========  ===  ====  ======  ======
 
 ``apb`` was laid out to show the timing of ``presetn`` as a ``pclk`` input,
@@ -618,16 +620,16 @@ every one-bit output known. In each unit the clears counted are exactly its
 registers with an asynchronous reset, one pin each, and no other clear is
 left without a check. In ``apb`` the six clears of its synchronizer wrappers
 are left out, as their paths are false. Six outputs of ``fover`` that are
-wider than one bit (``fo_egr_*``), ``cont_ing_inj_hdr`` of ``cont`` and the
-request words ``apb_cfg_*`` of ``apb`` stay unknown after reset, which the
-check allows.
+wider than one bit (``fo_egr_*``), ``cont_ing_inj_hdr`` of ``cont``, the
+request words ``apb_cfg_*`` of ``apb`` and eight of ``cfg`` (the error
+records ``cfg_err_acc_*``, ``cfg_err_fwd_*`` and ``cfg_err_hlog``, and
+``cfg_ing_data``) stay unknown after reset, which the check allows.
 
-No other unit was laid out with these constraints. The data link layer,
-tracker, ordering queues, ingress, egress, error unit, hot-plug controller
-and top level have RTL changes under way, so they are to be laid out on the
-changed RTL, and so is the APB port again. The configuration space was not run again, and its
-latest layout is that of ``eb35842`` below. The shared buffer has no layout
-(below).
+``hp`` and ``cfg`` were laid out at 16:01 UTC on ``0315f57``, whose RTL is
+that of ``169f550``. The data link layer, tracker, ordering queues, ingress,
+egress, error unit, APB port and top level have RTL changes under way, so
+they are to be laid out on the changed RTL. The shared buffer and the
+tracker have no layout on these constraints yet (below).
 
 Current RTL, earlier constraints
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -710,8 +712,8 @@ should be listed with the depth that its receiver allows.
 Earlier RTL
 ^^^^^^^^^^^
 
-The runs below were not repeated on the current RTL. They were made with the
-earlier constraints. Those with RAM macros
+The runs below lay out earlier RTL with the earlier constraints, and their
+units have no run on the current RTL and constraints. Those with RAM macros
 were made on 21 December 2026 from 06:52 UTC, two at a time with three
 threads each (``PNR_CORES=3``, ``SYNTH_THREADS=3``, ``EQ_THREADS=3``), each
 on a copy of the commit named in the table.
@@ -720,8 +722,6 @@ on a copy of the commit named in the table.
 run       RTL      cells    macros  area     util  setup  hold   setup  hold   router  equivalence  min  peak  layout  reset
                                     um2            WC     WC     BC     BC     faults                    GB            from X
 ========  =======  =======  ======  =======  ====  =====  =====  =====  =====  ======  ===========  ===  ====  ======  =====
-fover     8dff537   32,224       8    6,278   42%    353   84.7    883   19.6       0  proved        10   0.6  pass    pass
-fover     1e86660   35,579       8    6,620   44%    529   63.0  1,004   25.4       0  proved        10   0.6  pass    pass
 voq_mgmt  8dff537   74,818       4   10,496   24%    499   82.9  1,239   21.5       0  proved        36   2.2  pass    pass
 dll_ds    8dff537  104,601      21   21,871   36%     92   82.5    754   26.5       0  proved        48   2.9  pass    fail
 dll_ds    1e86660  102,421      21   21,680   36%     61   41.1    774   23.1       0  open          \-    \-  open    pass
@@ -754,13 +754,7 @@ and tap cells. Area, utilization and memory were not recorded for them.
 run       RTL      min  instances  setup  hold   setup  hold   unrouted  router  equivalence  result
                                    WC     WC     BC     BC     nets      faults
 ========  =======  ===  =========  =====  =====  =====  =====  ========  ======  ===========  ======
-apb       eb35842    2      2,133  1,671   57.1  1,778   28.1         0       0  proved       pass
-hp        ca3d8fe    3      2,604  1,600   49.3  1,744   27.8         0       0  proved       pass
-cont      ca3d8fe    4     11,660    630   50.2  1,148   29.3         0       0  proved       pass
-xbar      ca3d8fe    6     37,635    519   59.3    958   28.1         0       0  proved       pass
 err       ca3d8fe    6     53,238  1,025   83.4  1,505   28.3         0       0  proved       pass
-cfg       eb35842    3     40,156    977   59.6  1,187   28.7         0       0  proved       pass
-credit    ca3d8fe    3     76,197    549   89.1  1,042   28.5         0       0  proved       pass
 ing_mgmt  ca3d8fe    6     43,920  1,187   67.5  1,288   28.2         0       0  proved       pass
 ing_ds    ca3d8fe    8    167,101    400   85.0    980   27.8         0       0  proved       pass
 ing_up    eb35842    6    264,445    247   87.1    925   26.3         0       0  proved       pass
@@ -772,16 +766,15 @@ egr_up    ca3d8fe   23    332,663    155   83.4  1,092   27.7         0       0 
 ``ca3d8fe`` and ``eb35842`` come before the later changes to the data link
 layer, egress, ingress, failover engine, tracker and ordering queues, and
 before the receive path change merged at 07:38 UTC, which touches the
-ingress. Of these runs only ``apb`` and ``cfg`` lay out the periphery changes
-of ``eb35842``. The error unit, which missed hold at the fast corner with a
+ingress. The error unit, which missed hold at the fast corner with a
 margin of 10 ps, meets it now that hold is repaired to 30 ps and once more
 after the clock tree. The equivalence checks of the ingress runs prove each
 unit in two minutes or less since the job names the reset and takes the inner
 stages of synthesis as hints.
 
 The gate-level runs (``make gate GATE_RUNS=...``) started the routed
-netlists made from 06:52 UTC from unknown state. Those of ``fover`` and
-``voq_mgmt`` leave reset with every one-bit output known. That of ``dll_ds`` on ``8dff537`` did
+netlists made from 06:52 UTC from unknown state. That of ``voq_mgmt``
+leaves reset with every one-bit output known. That of ``dll_ds`` on ``8dff537`` did
 not: ``dll_fo_rd_sop``, ``dll_fo_rd_eop`` and ``dll_fo_rd_bad`` came from the
 start and end marks of the replay reader, which had no reset, so they stayed
 unknown until the first replayed beat. ``9a6d6a8`` resets both marks, the
