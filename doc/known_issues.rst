@@ -383,7 +383,7 @@ Weaknesses
        Every shape takes the access, setup and hold times of the platform view
        of its kind whatever its size, its area follows the platform's area per
        bit, and it has pins along one edge only, so the wide shapes are tall
-       and narrow (``fakeram7_32x576`` is 28 by 169 um). The views have no GDS
+       and narrow (``fakeram7_32x144`` is 7.5 by 44.5 um). The views have no GDS
        (``GDS_ALLOW_EMPTY``). The replay buffer keeps one register file per
        bank, 16 and 32 of them, because each bank takes its own row address.
        The descriptor store of the ordering queues registers its writes ahead

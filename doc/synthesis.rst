@@ -452,9 +452,8 @@ RAM macros
 
 ``cs_ram_macro_1r1w`` and ``cs_ram_macro_sp`` map each array to the macros
 that a memory compiler would give for it. The depth is rounded up to a power
-of two, and the width is split into equal columns of at most 144 bits for a
-two-port register file and 576 bits for a single-port RAM, each column a
-multiple of 8 bits. The register files have no bit mask. The wrappers list the
+of two, and the width is split into equal columns of at most 144 bits, each
+a multiple of 8 bits. The register files have no bit mask. The wrappers list the
 shapes that the units use. An array of any other shape is tiled from the
 platform's ``fakeregfile_128x64``, ``fakeram7_64x256`` and
 ``fakeram7_256x256`` as before, so every array still maps to some macro. The
@@ -476,7 +475,7 @@ run           arrays (rows x bits) and macros             tiled       shapes
 ``dll_up``    replay table: ``2048x24``, 32 replay        104         41
               banks: ``128x72``, 8 receive columns:
               ``128x136``
-``sbuf``      32 banks 32 x 576: ``fakeram7_32x576``      96          32
+``sbuf``      32 banks 32 x 576: 4 x ``32x144`` each      96          128
 ``ort``       2 regions 512 x 144: ``512x144``,           36          6
               4 slot tables 128 x 144: ``128x144``
 ============  ==========================================  ==========  ======
@@ -548,6 +547,9 @@ run           settings
               macro placer had not placed its 32 banks after 22 minutes
 ``dll_up``    macros placed by ``layout/macro_grid.tcl``, because it has
               41 of them
+``ort``       macros placed by ``layout/macro_grid.tcl``, because the
+              macro placer had not placed its six register files after 27
+              minutes
 ============  ===========================================================
 
 ``layout/macro_grid.tcl`` is the flow's ``MACRO_PLACEMENT_TCL``. It sorts

@@ -1,3 +1,3 @@
-# The macro placer had not placed the 32 banks after 22 minutes, so they
+# The macro placer had not placed the banks after 22 minutes, so they
 # are placed by rule and the placer leaves them.
 export MACRO_PLACEMENT_TCL = $(LAYOUT_REPO)/layout/macro_grid.tcl
