@@ -35,9 +35,15 @@ Features not built or not shown
        flags of the replay RAM's read data without a flip-flop. That port
        needs a register in the RTL, or a place among the listed
        combinational outputs.
-       ``ort`` and ``sbuf`` have no layout. The flow's macro placer had not
-       placed the six macros of ``ort`` (704,338 cells) after 27 minutes,
-       nor the 32 banks of ``sbuf`` after 22. With its banks placed by
+       ``ort`` and ``sbuf`` have no layout. A trial of ``ort`` (704,338
+       cells) on the current constraints, with its register files placed by
+       ``layout/macro_grid.tcl``, reached the clock tree stage in 13 minutes
+       and was stopped there at 8.3 GB, more than the 8 GB it was allowed,
+       683 ps short of setup. Its worst path, from the input
+       ``egr_ort_qk_key`` through the compare with every quarantined entry
+       into ``u_up.g_quar.hold_q``, needs a register on the key in the RTL.
+       The flow's macro placer had not placed the 32 banks of ``sbuf``
+       after 22 minutes. With its banks placed by
        ``layout/macro_grid.tcl``, ``sbuf`` was still in global placement
        after 36 minutes at a worst slack of -3.3 ns and was stopped to free
        its core. Its bank shape (``fakeram7_32x576``, 28 by 169 um) takes

@@ -633,6 +633,37 @@ egress, error unit, APB port and top level have RTL changes under way, so
 they are to be laid out on the changed RTL. The shared buffer and the
 tracker have no layout on these constraints yet (below).
 
+The run below did not finish. Its cells are those of synthesis, the minutes
+run from the start of synthesis to the stop, and the memory is the peak seen
+until then.
+
+=========  =======  =======  ======  =====  ================================  ===  ====
+run        RTL      cells    macros  die    reached                           min  peak
+                                     (um)                                          GB
+=========  =======  =======  ======  =====  ================================  ===  ====
+``ort``    750cb09  704,338       6    586  clock tree stage, setup repair     14   8.3
+                                            at -683 ps
+=========  =======  =======  ======  =====  ================================  ===  ====
+
+``ort`` is a trial on the RTL of ``169f550``, because the tracker's RTL is
+being changed. It was started at 16:01 UTC with four threads
+(``PNR_CORES=4``, ``SYNTH_THREADS=4``, ``EQ_THREADS=4``) and a limit of
+8 GB. Synthesis took 3 minutes, ``layout/macro_grid.tcl`` placed the six
+register files in 5 seconds, and global placement took 5 minutes and
+peaked at 7.0 GB. The run was stopped at 16:15 in the setup repair of the
+clock tree stage, when it held 8.3 GB. After detailed placement the worst
+setup slack at the slow corner was -1,262 ps, and the repair had brought it
+to -683 ps in five passes. The worst path runs from the input
+``egr_ort_qk_key``, which arrives 500 ps into the cycle, through its compare
+with the key of every quarantined entry of the upstream table (1,024
+entries, spread over a die of 586 um) into ``u_up.g_quar.hold_q``. The
+tracker thus needs more than 8 GB at the clock tree stage, and the
+quarantine check needs a register on the key in the RTL, which moves
+``ort_egr_qk_hold`` a cycle later, before the unit can meet setup. Its
+synthesis misses 2.5 ns by 38 ps on the path from the input
+``ing_ort_cl_valid`` to ``u_up.tbl_count_q``, which the layout estimate of
+synthesis meets with 51 ps to spare.
+
 Current RTL, earlier constraints
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -641,8 +672,7 @@ which the reset ports of every unit were false paths, so no recovery or
 removal check ran, and ``pclk`` was timed at 10,000 ps. The commit in the
 table is the one that the runner recorded. They were made on 21 December 2026 from 14:36 UTC
 at low priority, on a machine whose load was about three times its eight
-cores: ``ort`` alone with two threads, the others two at a time with one
-thread each (``PNR_CORES=1``, ``SYNTH_THREADS=1``, ``EQ_THREADS=1``). Each row comes from ``make pnr PNR_RUNS=<run>``, and
+cores, two at a time with one thread each (``PNR_CORES=1``, ``SYNTH_THREADS=1``, ``EQ_THREADS=1``). Each row comes from ``make pnr PNR_RUNS=<run>``, and
 its last column from ``make gate GATE_RUNS=<run>``.
 
 ========  =======  =======  ======  =======  ====  =====  =====  =====  =====  ======  ===========  ===  ====  ======  ======
@@ -665,22 +695,12 @@ peak seen until then.
 run                        cells    macros  die    reached                        min  peak
                                             (um)                                       GB
 =========================  =======  ======  =====  =============================  ===  ====
-``ort``                    704,338       6    586  macro placement, 27 minutes     33   3.4
 ``sbuf``, macro placer     240,322      32    784  macro placement, 22 minutes     28   1.4
 ``sbuf``, macro grid       240,322      32    784  global placement, 36 minutes,   40   3.6
                                                    -3,260 ps
 ``voq_up``                 240,182       4    434  detailed routing, first pass    62   6.1
 ``dll_up``                 151,517      41    355  detailed routing, first pass    48   3.6
 =========================  =======  ======  =====  =============================  ===  ====
-
-``ort`` was stopped at 15:08 UTC, when its macro placer had run for 27
-minutes with two threads and not yet placed the six register files. At the
-pace of the other runs (46 minutes for the 200,000 cells of ``voq_ds``) a
-unit of 700,000 cells could not have finished in the time left, so it was
-not started again with ``layout/macro_grid.tcl``. Its synthesis misses
-2.5 ns by 38 ps on the path from the input ``ing_ort_cl_valid`` to
-``u_up.tbl_count_q``, which the layout estimate of synthesis meets with
-51 ps to spare.
 
 The first ``sbuf`` run was stopped after 22 minutes in the macro placer.
 The second, with its banks placed by ``layout/macro_grid.tcl`` in eight
