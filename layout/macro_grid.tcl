@@ -18,6 +18,22 @@ foreach inst [$block getInsts] {
 }
 set macros [lsort -dictionary $macros]
 
+# With MACRO_GRID_ORDER set to column, the macros that hold the same columns
+# of different arrays stand together, so that the multiplexers between banks
+# stay within one bit slice of the die.
+if {[info exists ::env(MACRO_GRID_ORDER)] && $::env(MACRO_GRID_ORDER) eq "column"} {
+  set keyed {}
+  foreach name $macros {
+    set column 0
+    regexp {g_col\\?\[([0-9]+)\\?\]} $name -> column
+    lappend keyed [list $column $name]
+  }
+  set macros {}
+  foreach entry [lsort -integer -index 0 [lsort -dictionary -index 1 $keyed]] {
+    lappend macros [lindex $entry 1]
+  }
+}
+
 proc size_of {block name} {
   set master [[$block findInst $name] getMaster]
   return [list [ord::dbu_to_microns [$master getWidth]] [ord::dbu_to_microns [$master getHeight]]]
