@@ -18,45 +18,38 @@ Features not built or not shown
      - state
    * - layout of every unit
      - ``make pnr`` lays out the four-slot build unit by unit, outside CI.
-       On the current RTL (``169f550``) and constraints, ``apb``, ``hp``,
-       ``fover``, ``xbar``, ``credit``, ``cont`` and ``cfg`` pass every
-       layout check, recovery and removal at every asynchronous clear
-       included. No other unit was laid out with these constraints, which
-       time the reset of every unit as an input of its clock and ``pclk``
-       at 2.5 ns: the data link layer, tracker, ordering queues, ingress,
-       egress, error unit and top level have RTL changes under way, and the
-       shared buffer has no layout. With the earlier constraints, which left the
-       unit resets untimed, ``voq_ds`` passes every layout check on the
-       current RTL. ``voq_up``
-       was stopped in detailed routing, because its router alone held
-       6.1 GB. ``dll_up`` was stopped in detailed routing to leave time for
-       the records, 125 ps short of setup after global routing on the path
-       to ``dll_fo_rd_bad``, which leaves ``cs_dll_rply`` from the SECDED
-       flags of the replay RAM's read data without a flip-flop. That port
-       needs a register in the RTL, or a place among the listed
+       On the current RTL (``94a38f0``) and constraints, ``apb``, ``hp``,
+       ``fover``, ``cont``, ``xbar``, ``err``, ``cfg``, ``credit`` and
+       ``ing_mgmt`` pass every layout check, recovery and removal at every
+       asynchronous clear included. ``ing_ds``, ``ing_up``, ``voq_mgmt``,
+       ``voq_ds``, ``voq_up``, ``dll_ds`` and ``dll_up`` have not been laid
+       out on this RTL yet, and the egress and the tracker wait for their
+       repairs. With the earlier constraints, which left the unit resets
+       untimed, ``voq_ds`` passed every layout check on ``169f550``.
+       ``voq_up`` was stopped in detailed routing, because its router alone
+       held 6.1 GB. ``dll_up`` was stopped in detailed routing to leave time
+       for the records, 125 ps short of setup after global routing on the
+       path to ``dll_fo_rd_bad``, which leaves ``cs_dll_rply`` from the
+       SECDED flags of the replay RAM's read data without a flip-flop. That
+       port needs a register in the RTL, or a place among the listed
        combinational outputs.
        ``ort`` and ``sbuf`` have no layout. A trial of ``ort`` (704,338
-       cells) on the current constraints, with its register files placed by
+       cells) on the RTL of ``169f550``, with its register files placed by
        ``layout/macro_grid.tcl``, reached the clock tree stage in 13 minutes
        and was stopped there at 8.3 GB, more than the 8 GB it was allowed,
        683 ps short of setup. Its worst path, from the input
        ``egr_ort_qk_key`` through the compare with every quarantined entry
        into ``u_up.g_quar.hold_q``, needs a register on the key in the RTL.
-       The flow's macro placer had not placed the 32 banks of ``sbuf``
-       after 22 minutes. With its banks placed by
-       ``layout/macro_grid.tcl``, ``sbuf`` was still in global placement
-       after 36 minutes at a worst slack of -3.3 ns and was stopped to free
-       its core. Its bank shape (``fakeram7_32x576``, 28 by 169 um) takes
-       152,000 of its 183,000 um2 and spreads it over a die of 784 um, so
-       the shape should change before it runs again. ``voq_mgmt`` and
+       The banks of ``sbuf`` now map to four macros of 32 x 144 bits each,
+       in place of one of 32 x 576 bits that took 152,000 of its
+       183,000 um2 and spread it over a die of 784 um. ``voq_mgmt`` and
        ``dll_ds`` passed on earlier RTL (``8dff537`` and ``1e86660``), the
-       other runs without RAM macros on ``ca3d8fe`` and ``eb35842``, and
-       none of them was repeated. See doc/synthesis.rst (Layout).
+       other runs without RAM macros on ``ca3d8fe`` and ``eb35842``. See
+       doc/synthesis.rst (Layout).
    * - gate-level and start-from-X runs
      - ``make gate`` starts each routed netlist from X through reset. Those
-       of ``apb``, ``hp``, ``fover``, ``xbar``, ``credit``, ``cont`` and
-       ``cfg`` on the current RTL
-       and constraints, and of ``voq_ds`` on the current RTL, leave reset
+       of the nine units above on the current RTL and constraints, and of
+       ``voq_ds`` on ``169f550``, leave reset
        with every one-bit output known. That of ``voq_mgmt`` on earlier
        RTL, and of ``dll_ds`` on ``1e86660``, did so too. ``dll_ds``
        on ``8dff537`` left ``dll_fo_rd_sop``, ``dll_fo_rd_eop`` and

@@ -591,47 +591,50 @@ layout and the equivalence check, and the memory is the peak of the three.
 Current RTL and constraints
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-These runs lay out the RTL of ``169f550``, the last change to ``rtl/``, with
-the constraints above. The commit in the table is the one that the runner
-recorded, which differs from it only outside ``rtl/``. They were made on
+These runs lay out the RTL of ``94a38f0`` with the constraints above. Each
+was made on a copy of the commit in its row, which the runner recorded.
+``4fdf67a`` and ``0315f57`` hold the RTL of ``169f550``, and the units laid
+out on them have not changed since. ``5440dd9`` merges ``94a38f0`` with the
+changes of the layout, and its RTL differs only in the single-port RAM
+wrapper, which the shared buffer alone uses. The runs were made on
 22 December 2026 from 15:22 UTC, two at a time with two threads each
-(``PNR_CORES=2``, ``SYNTH_THREADS=2``, ``EQ_THREADS=2``), each on a copy of
-that commit, on a machine whose load rose to about twice its eight cores.
-Each row comes from ``make pnr PNR_RUNS=<run>`` with these settings, and its
-last column from ``make gate GATE_RUNS=<run>``. Recovery and removal are the
-worst slack of the asynchronous path group over both corners, and clears
-counts the asynchronous clear pins that have both checks.
+(``PNR_CORES=2``, ``SYNTH_THREADS=2``, ``EQ_THREADS=2``), on a machine whose
+load rose to about twice its eight cores. Each row comes from ``make pnr
+PNR_RUNS=<run>`` with these settings, and its last column from ``make gate
+GATE_RUNS=<run>``. Recovery and removal are the worst slack of the
+asynchronous path group over both corners, and clears counts the
+asynchronous clear pins that have both checks.
 
-========  =======  ======  ======  =====  ====  =====  =====  =====  =====  ========  =======  ======  ======  ===========  ===  ====  ======  ======
-run       RTL      cells   macros  area   util  setup  hold   setup  hold   recovery  removal  clears  router  equivalence  min  peak  layout  reset
-                                   um2          WC     WC     BC     BC                                faults                    GB            from X
-========  =======  ======  ======  =====  ====  =====  =====  =====  =====  ========  =======  ======  ======  ===========  ===  ====  ======  ======
-apb       4fdf67a   1,085       0    140   67%  1,602   51.5  1,749   27.9     1,752     33.2      84       0  proved       0.1   0.4  pass    pass
-hp        0315f57   2,845       0    382   55%  1,248   50.3  1,587   28.4     1,606     48.3     445       0  proved       0.2   0.4  pass    pass
-fover     4fdf67a  34,833       8  6,524   43%    548   50.6    990   24.9     1,097     74.7     352       0  proved       1.3   0.7  pass    pass
-xbar      4fdf67a  29,414       0  3,346   42%    183   59.4    799   28.1     1,663     39.4     147       0  proved       2.5   1.2  pass    pass
-credit    4fdf67a  36,303       0  4,555   39%    406   87.7  1,124   29.2     1,234     61.2   3,683       0  proved       1.2   1.0  pass    pass
-cont      4fdf67a   5,671       0    593   49%    686   54.5  1,152   29.1     1,621     52.4      70       0  proved       0.5   0.4  pass    pass
-cfg       0315f57  17,681       0  2,195   42%    854   59.7  1,134   27.0     1,385     38.6   1,711       0  proved       0.6   0.4  pass    pass
-========  =======  ======  ======  =====  ====  =====  =====  =====  =====  ========  =======  ======  ======  ===========  ===  ====  ======  ======
+========  =======  ======  ======  =====  ====  =====  ====  =====  ====  ========  =======  ======  ======  ===========  ===  ====  ======  ======
+run       RTL      cells   macros  area   util  setup  hold  setup  hold  recovery  removal  clears  router  equivalence  min  peak  layout  reset
+                                   um2          WC     WC    BC     BC                               faults                    GB            from X
+========  =======  ======  ======  =====  ====  =====  ====  =====  ====  ========  =======  ======  ======  ===========  ===  ====  ======  ======
+apb       5440dd9   1,052       0    135   67%  1,538  47.0  1,717  28.6     1,688     31.8      52       0  proved       0.0   0.4  pass    pass
+hp        0315f57   2,845       0    382   55%  1,248  50.3  1,587  28.4     1,606     48.3     445       0  proved       0.2   0.4  pass    pass
+fover     4fdf67a  34,833       8  6,524   43%    548  50.6    990  24.9     1,097     74.7     352       0  proved       1.3   0.7  pass    pass
+cont      4fdf67a   5,671       0    593   49%    686  54.5  1,152  29.1     1,621     52.4      70       0  proved       0.5   0.4  pass    pass
+xbar      4fdf67a  29,414       0  3,346   42%    183  59.4    799  28.1     1,663     39.4     147       0  proved       2.5   1.2  pass    pass
+err       5440dd9  26,647       0  3,262   48%    971  89.4  1,491  28.0     1,457     67.8   2,390       0  proved       0.5   0.6  pass    pass
+cfg       0315f57  17,681       0  2,195   42%    854  59.7  1,134  27.0     1,385     38.6   1,711       0  proved       0.6   0.4  pass    pass
+credit    4fdf67a  36,303       0  4,555   39%    406  87.7  1,124  29.2     1,234     61.2   3,683       0  proved       1.2   1.0  pass    pass
+ing_mgmt  5440dd9  18,316       0  2,290   38%  1,189  84.7  1,289  27.3     1,674     67.5     148       0  proved       0.4   0.9  pass    pass
+========  =======  ======  ======  =====  ====  =====  ====  =====  ====  ========  =======  ======  ======  ===========  ===  ====  ======  ======
 
-``apb`` was laid out to show the timing of ``presetn`` as a ``pclk`` input,
-although its RTL is being changed. Every run routes without a router fault, meets setup, hold, recovery and
+Every run routes without a router fault, meets setup, hold, recovery and
 removal at both corners, is proved equal to its RTL, and leaves reset with
 every one-bit output known. In each unit the clears counted are exactly its
 registers with an asynchronous reset, one pin each, and no other clear is
-left without a check. In ``apb`` the six clears of its synchronizer wrappers
-are left out, as their paths are false. Six outputs of ``fover`` that are
-wider than one bit (``fo_egr_*``), ``cont_ing_inj_hdr`` of ``cont``, the
-request words ``apb_cfg_*`` of ``apb`` and eight of ``cfg`` (the error
-records ``cfg_err_acc_*``, ``cfg_err_fwd_*`` and ``cfg_err_hlog``, and
-``cfg_ing_data``) stay unknown after reset, which the check allows.
+left without a check. In ``apb`` the seven clears of its synchronizer
+wrappers are left out, as their paths are false. Some outputs wider than one
+bit stay unknown after reset, which the check allows: six of ``fover``
+(``fo_egr_*``), ``cont_ing_inj_hdr`` of ``cont``, the request words
+``apb_cfg_*`` of ``apb``, eight of ``cfg`` (the error records
+``cfg_err_acc_*``, ``cfg_err_fwd_*`` and ``cfg_err_hlog``, and
+``cfg_ing_data``) and twelve of ``ing_mgmt`` (its records to the credit
+manager, error unit and ordering queue).
 
-``hp`` and ``cfg`` were laid out at 16:01 UTC on ``0315f57``, whose RTL is
-that of ``169f550``. The data link layer, tracker, ordering queues, ingress,
-egress, error unit, APB port and top level have RTL changes under way, so
-they are to be laid out on the changed RTL. The shared buffer and the
-tracker have no layout on these constraints yet (below).
+The egress and the tracker are to be laid out on a later commit, which will
+hold their repairs.
 
 The run below did not finish. Its cells are those of synthesis, the minutes
 run from the start of synthesis to the stop, and the memory is the peak seen
@@ -646,7 +649,7 @@ run        RTL      cells    macros  die    reached                           mi
 =========  =======  =======  ======  =====  ================================  ===  ====
 
 ``ort`` is a trial on the RTL of ``169f550``, because the tracker's RTL is
-being changed. It was started at 16:01 UTC with four threads
+being changed, and ``94a38f0`` holds part of the change. It was started at 16:01 UTC with four threads
 (``PNR_CORES=4``, ``SYNTH_THREADS=4``, ``EQ_THREADS=4``) and a limit of
 8 GB. Synthesis took 3 minutes, ``layout/macro_grid.tcl`` placed the six
 register files in 5 seconds, and global placement took 5 minutes and
@@ -664,8 +667,8 @@ synthesis misses 2.5 ns by 38 ps on the path from the input
 ``ing_ort_cl_valid`` to ``u_up.tbl_count_q``, which the layout estimate of
 synthesis meets with 51 ps to spare.
 
-Current RTL, earlier constraints
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+Earlier constraints
+^^^^^^^^^^^^^^^^^^^
 
 These runs lay out the RTL of ``169f550`` with the earlier constraints, under
 which the reset ports of every unit were false paths, so no recovery or
@@ -685,7 +688,7 @@ voq_ds    b09a8c2  200,243       4   26,830   25%    253   54.9  1,121   25.8   
 ``voq_ds`` routes without a router fault, meets setup and hold at both
 corners, is proved equal to its RTL, and leaves reset with every one-bit
 output known. Four of its wide data outputs stay unknown after reset, which
-the check allows. It is the only run that finished on the current RTL.
+the check allows. It is the only one of these runs that finished.
 
 The other runs did not finish. Their cells are those of synthesis, the
 minutes run from the start of synthesis to the stop, and the memory is the
@@ -776,8 +779,6 @@ and tap cells. Area, utilization and memory were not recorded for them.
 run       RTL      min  instances  setup  hold   setup  hold   unrouted  router  equivalence  result
                                    WC     WC     BC     BC     nets      faults
 ========  =======  ===  =========  =====  =====  =====  =====  ========  ======  ===========  ======
-err       ca3d8fe    6     53,238  1,025   83.4  1,505   28.3         0       0  proved       pass
-ing_mgmt  ca3d8fe    6     43,920  1,187   67.5  1,288   28.2         0       0  proved       pass
 ing_ds    ca3d8fe    8    167,101    400   85.0    980   27.8         0       0  proved       pass
 ing_up    eb35842    6    264,445    247   87.1    925   26.3         0       0  proved       pass
 egr_mgmt  ca3d8fe    4     50,342    979   85.5  1,460   27.1         0       0  proved       pass
