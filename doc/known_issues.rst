@@ -19,11 +19,11 @@ Features not built or not shown
    * - layout of every unit
      - ``make pnr`` lays out the four-slot build unit by unit, outside CI.
        On the current RTL (``94a38f0``) and constraints, ``apb``, ``hp``,
-       ``fover``, ``cont``, ``xbar``, ``err``, ``cfg``, ``credit`` and
-       ``ing_mgmt`` pass every layout check, recovery and removal at every
-       asynchronous clear included. ``ing_ds``, ``ing_up``, ``voq_mgmt``,
-       ``voq_ds``, ``voq_up``, ``dll_ds`` and ``dll_up`` have not been laid
-       out on this RTL yet, and the egress and the tracker wait for their
+       ``fover``, ``cont``, ``xbar``, ``err``, ``cfg``, ``credit``,
+       ``ing_mgmt``, ``voq_mgmt`` and ``dll_ds`` pass every layout check,
+       recovery and removal at every asynchronous clear included.
+       ``ing_ds``, ``ing_up``, ``voq_ds``, ``voq_up`` and ``dll_up`` have
+       not been laid out on this RTL yet, and the egress and the tracker wait for their
        repairs. With the earlier constraints, which left the unit resets
        untimed, ``voq_ds`` passed every layout check on ``169f550``.
        ``voq_up`` was stopped in detailed routing, because its router alone
@@ -42,21 +42,13 @@ Features not built or not shown
        into ``u_up.g_quar.hold_q``, needs a register on the key in the RTL.
        The banks of ``sbuf`` now map to four macros of 32 x 144 bits each,
        in place of one of 32 x 576 bits that took 152,000 of its
-       183,000 um2 and spread it over a die of 784 um. ``voq_mgmt`` and
-       ``dll_ds`` passed on earlier RTL (``8dff537`` and ``1e86660``), the
-       other runs without RAM macros on ``ca3d8fe`` and ``eb35842``. See
-       doc/synthesis.rst (Layout).
+       183,000 um2 and spread it over a die of 784 um. The egress runs were made on ``ca3d8fe`` only, before the RAM
+       macros. See doc/synthesis.rst (Layout).
    * - gate-level and start-from-X runs
      - ``make gate`` starts each routed netlist from X through reset. Those
-       of the nine units above on the current RTL and constraints, and of
-       ``voq_ds`` on ``169f550``, leave reset
-       with every one-bit output known. That of ``voq_mgmt`` on earlier
-       RTL, and of ``dll_ds`` on ``1e86660``, did so too. ``dll_ds``
-       on ``8dff537`` left ``dll_fo_rd_sop``, ``dll_fo_rd_eop`` and
-       ``dll_fo_rd_bad`` unknown, because the replay reader's start and end
-       marks had no reset, which ``9a6d6a8`` added. The earlier netlists of
-       the other units without RAM macros passed, in the runs of 00:56 to
-       03:20 UTC, and were not repeated. No top-level test runs on a
+       of the units laid out on the current RTL and constraints leave reset
+       with every one-bit output known. The netlists of the egress on
+       ``ca3d8fe`` passed too, and were not repeated. No top-level test runs on a
        netlist.
    * - unit tests on synthesized netlists
      - ``make gate GATE_UNITS=...`` runs them, and no test failed on

@@ -605,33 +605,52 @@ GATE_RUNS=<run>``. Recovery and removal are the worst slack of the
 asynchronous path group over both corners, and clears counts the
 asynchronous clear pins that have both checks.
 
-========  =======  ======  ======  =====  ====  =====  ====  =====  ====  ========  =======  ======  ======  ===========  ===  ====  ======  ======
-run       RTL      cells   macros  area   util  setup  hold  setup  hold  recovery  removal  clears  router  equivalence  min  peak  layout  reset
-                                   um2          WC     WC    BC     BC                               faults                    GB            from X
-========  =======  ======  ======  =====  ====  =====  ====  =====  ====  ========  =======  ======  ======  ===========  ===  ====  ======  ======
-apb       5440dd9   1,052       0    135   67%  1,538  47.0  1,717  28.6     1,688     31.8      52       0  proved       0.0   0.4  pass    pass
-hp        0315f57   2,845       0    382   55%  1,248  50.3  1,587  28.4     1,606     48.3     445       0  proved       0.2   0.4  pass    pass
-fover     4fdf67a  34,833       8  6,524   43%    548  50.6    990  24.9     1,097     74.7     352       0  proved       1.3   0.7  pass    pass
-cont      4fdf67a   5,671       0    593   49%    686  54.5  1,152  29.1     1,621     52.4      70       0  proved       0.5   0.4  pass    pass
-xbar      4fdf67a  29,414       0  3,346   42%    183  59.4    799  28.1     1,663     39.4     147       0  proved       2.5   1.2  pass    pass
-err       5440dd9  26,647       0  3,262   48%    971  89.4  1,491  28.0     1,457     67.8   2,390       0  proved       0.5   0.6  pass    pass
-cfg       0315f57  17,681       0  2,195   42%    854  59.7  1,134  27.0     1,385     38.6   1,711       0  proved       0.6   0.4  pass    pass
-credit    4fdf67a  36,303       0  4,555   39%    406  87.7  1,124  29.2     1,234     61.2   3,683       0  proved       1.2   1.0  pass    pass
-ing_mgmt  5440dd9  18,316       0  2,290   38%  1,189  84.7  1,289  27.3     1,674     67.5     148       0  proved       0.4   0.9  pass    pass
-========  =======  ======  ======  =====  ====  =====  ====  =====  ====  ========  =======  ======  ======  ===========  ===  ====  ======  ======
+========  =======  =======  ======  ======  ====  =====  ====  =====  ====  ========  =======  ======  ======  ===========  ===  ====  ======  ======
+run       RTL      cells    macros  area    util  setup  hold  setup  hold  recovery  removal  clears  router  equivalence  min  peak  layout  reset
+                                    um2           WC     WC    BC     BC                               faults                    GB            from X
+========  =======  =======  ======  ======  ====  =====  ====  =====  ====  ========  =======  ======  ======  ===========  ===  ====  ======  ======
+apb       5440dd9    1,052       0     135   67%  1,538  47.0  1,717  28.6     1,688     31.8      52       0  proved       0.0   0.4  pass    pass
+hp        0315f57    2,845       0     382   55%  1,248  50.3  1,587  28.4     1,606     48.3     445       0  proved       0.2   0.4  pass    pass
+fover     4fdf67a   34,833       8   6,524   43%    548  50.6    990  24.9     1,097     74.7     352       0  proved       1.3   0.7  pass    pass
+cont      4fdf67a    5,671       0     593   49%    686  54.5  1,152  29.1     1,621     52.4      70       0  proved       0.5   0.4  pass    pass
+xbar      4fdf67a   29,414       0   3,346   42%    183  59.4    799  28.1     1,663     39.4     147       0  proved       2.5   1.2  pass    pass
+err       5440dd9   26,647       0   3,262   48%    971  89.4  1,491  28.0     1,457     67.8   2,390       0  proved       0.5   0.6  pass    pass
+cfg       0315f57   17,681       0   2,195   42%    854  59.7  1,134  27.0     1,385     38.6   1,711       0  proved       0.6   0.4  pass    pass
+credit    4fdf67a   36,303       0   4,555   39%    406  87.7  1,124  29.2     1,234     61.2   3,683       0  proved       1.2   1.0  pass    pass
+ing_mgmt  5440dd9   18,316       0   2,290   38%  1,189  84.7  1,289  27.3     1,674     67.5     148       0  proved       0.4   0.9  pass    pass
+voq_mgmt  5440dd9   92,962       4  12,833   25%    401  85.2  1,189  25.2       969     58.1   1,703       0  proved       3.4   2.4  pass    pass
+dll_ds    5440dd9  102,442      21  21,694   36%     93  51.1    773  17.1     1,120     66.7   1,074       0  proved       4.8   2.8  pass    pass
+========  =======  =======  ======  ======  ====  =====  ====  =====  ====  ========  =======  ======  ======  ===========  ===  ====  ======  ======
 
 Every run routes without a router fault, meets setup, hold, recovery and
 removal at both corners, is proved equal to its RTL, and leaves reset with
 every one-bit output known. In each unit the clears counted are exactly its
 registers with an asynchronous reset, one pin each, and no other clear is
 left without a check. In ``apb`` the seven clears of its synchronizer
-wrappers are left out, as their paths are false. Some outputs wider than one
-bit stay unknown after reset, which the check allows: six of ``fover``
-(``fo_egr_*``), ``cont_ing_inj_hdr`` of ``cont``, the request words
-``apb_cfg_*`` of ``apb``, eight of ``cfg`` (the error records
-``cfg_err_acc_*``, ``cfg_err_fwd_*`` and ``cfg_err_hlog``, and
-``cfg_ing_data``) and twelve of ``ing_mgmt`` (its records to the credit
-manager, error unit and ordering queue).
+wrappers are left out, as their paths are false. The outputs below, each
+wider than one bit, stay unknown after reset in the start from X, which the
+check allows.
+
+========  ==============================================================
+run       outputs
+========  ==============================================================
+apb       ``apb_cfg_addr``, ``apb_cfg_strb``, ``apb_cfg_wdata``
+fover     ``fo_egr_cls``, ``fo_egr_cnt``, ``fo_egr_data``,
+          ``fo_egr_dcred``, ``fo_egr_eop``, ``fo_egr_sop``
+cont      ``cont_ing_inj_hdr``
+cfg       ``cfg_err_acc_be``, ``cfg_err_acc_dw``, ``cfg_err_acc_fn``,
+          ``cfg_err_acc_wdata``, ``cfg_err_fwd_hdr``,
+          ``cfg_err_fwd_slot``, ``cfg_err_hlog``, ``cfg_ing_data``
+ing_mgmt  ``ing_cred_ret_cls``, ``ing_cred_ret_data``,
+          ``ing_cred_rx_cls``, ``ing_cred_rx_data``, ``ing_err_hlog``,
+          ``ing_err_msg_code``, ``ing_err_msg_rid``,
+          ``ing_voq_close_digest``, ``ing_voq_close_ncell``,
+          ``ing_voq_drop_cls``, ``ing_voq_drop_ncell``,
+          ``ing_voq_link_desc``
+voq_mgmt  ``voq_xb_ans_desc``, ``voq_xb_bc_desc``, ``voq_xb_bc_idx``,
+          ``voq_xb_cand_dcred``
+dll_ds    ``dll_fo_rd_cnt``, ``dll_fo_rd_data``, ``dll_ing_data``
+========  ==============================================================
 
 The egress and the tracker are to be laid out on a later commit, which will
 hold their repairs.
@@ -738,42 +757,10 @@ Earlier RTL
 ^^^^^^^^^^^
 
 The runs below lay out earlier RTL with the earlier constraints, and their
-units have no run on the current RTL and constraints. Those with RAM macros
-were made on 21 December 2026 from 06:52 UTC, two at a time with three
-threads each (``PNR_CORES=3``, ``SYNTH_THREADS=3``, ``EQ_THREADS=3``), each
-on a copy of the commit named in the table.
-
-========  =======  =======  ======  =======  ====  =====  =====  =====  =====  ======  ===========  ===  ====  ======  =====
-run       RTL      cells    macros  area     util  setup  hold   setup  hold   router  equivalence  min  peak  layout  reset
-                                    um2            WC     WC     BC     BC     faults                    GB            from X
-========  =======  =======  ======  =======  ====  =====  =====  =====  =====  ======  ===========  ===  ====  ======  =====
-voq_mgmt  8dff537   74,818       4   10,496   24%    499   82.9  1,239   21.5       0  proved        36   2.2  pass    pass
-dll_ds    8dff537  104,601      21   21,871   36%     92   82.5    754   26.5       0  proved        48   2.9  pass    fail
-dll_ds    1e86660  102,421      21   21,680   36%     61   41.1    774   23.1       0  open          \-    \-  open    pass
-========  =======  =======  ======  =======  ====  =====  =====  =====  =====  ======  ===========  ===  ====  ======  =====
-
-Every run with RAM macros that was made routes without a router fault, where
-each of them left hundreds or thousands at the macro pins before, and ``voq_mgmt``
-and ``dll_ds`` meet their hold at both corners. ``voq_mgmt`` missed hold by
-92 ps at the write data pins of its descriptor RAM, which an input reached
-through three cells while the RAM's clock pin sat about 300 ps down the
-tree. Buffers did not move that slack, so ``cs_voq_store`` now registers its
-writes ahead of both RAMs and hands the staged row to a read of the same
-entry in the next cycle (the unit tests of ``dv/unit/voq`` pass).
-``8dff537`` holds the macro shapes and this store. ``1e86660`` adds the
-receive path change of the data link layer and ingress and the failover
-engine and replay changes, which touch ``fover`` and ``dll_ds``.
-
-``dll_ds`` was started again on ``1e86660`` at 07:59 UTC. It routed
-without a fault and met setup and hold at both corners at 08:51, but its
-equivalence check was still running at 09:00, so its row has no verdict, run
-time or memory. The broadcast take port of the ordering queues and the
-tracker, crossbar and periphery changes were merged at 08:34 (``16b07e0``),
-after these runs had started, so none of them lays those changes out.
-
-The runs without RAM macros were made between 00:56 and 03:20 UTC on older
-RTL, with the figures that the runner then gave. Their instances count fill
-and tap cells. Area, utilization and memory were not recorded for them.
+units have no run on the current RTL and constraints. They were made on
+21 December 2026 between 00:56 and 03:20 UTC, before the RAM macros, with
+the figures that the runner then gave. Their instances count fill and tap
+cells. Area, utilization and memory were not recorded for them.
 
 ========  =======  ===  =========  =====  =====  =====  =====  ========  ======  ===========  ======
 run       RTL      min  instances  setup  hold   setup  hold   unrouted  router  equivalence  result
@@ -786,26 +773,10 @@ egr_ds    ca3d8fe   16    193,467    592   85.6  1,287   25.3         0       0 
 egr_up    ca3d8fe   23    332,663    155   83.4  1,092   27.7         0       0  proved       pass
 ========  =======  ===  =========  =====  =====  =====  =====  ========  ======  ===========  ======
 
-``ca3d8fe`` and ``eb35842`` come before the later changes to the data link
-layer, egress, ingress, failover engine, tracker and ordering queues, and
-before the receive path change merged at 07:38 UTC, which touches the
-ingress. The error unit, which missed hold at the fast corner with a
-margin of 10 ps, meets it now that hold is repaired to 30 ps and once more
-after the clock tree. The equivalence checks of the ingress runs prove each
-unit in two minutes or less since the job names the reset and takes the inner
-stages of synthesis as hints.
-
-The gate-level runs (``make gate GATE_RUNS=...``) started the routed
-netlists made from 06:52 UTC from unknown state. That of ``voq_mgmt``
-leaves reset with every one-bit output known. That of ``dll_ds`` on ``8dff537`` did
-not: ``dll_fo_rd_sop``, ``dll_fo_rd_eop`` and ``dll_fo_rd_bad`` came from the
-start and end marks of the replay reader, which had no reset, so they stayed
-unknown until the first replayed beat. ``9a6d6a8`` resets both marks, the
-unit tests of ``dv/unit/dll`` pass with it, and the netlist of ``dll_ds`` on
-``1e86660`` leaves reset with every one-bit output known. The earlier runs of the units
-without RAM macros passed this check, and the crossbar's four unit tests
-passed on its synthesized netlist, in the runs of 00:56 to 03:20 UTC.
-Neither was repeated.
+``ca3d8fe`` and ``eb35842`` come before the later changes to the egress and
+ingress. The netlists of these runs left reset with every one-bit output
+known, and the crossbar's four unit tests passed on its synthesized netlist,
+in the same hours. Neither check was repeated.
 
 
 Not yet measured
