@@ -591,18 +591,19 @@ layout and the equivalence check, and the memory is the peak of the three.
 Current RTL and constraints
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-These runs lay out the RTL of ``94a38f0`` with the constraints above. Each
+These runs lay out the RTL of ``b244430`` with the constraints above. Each
 was made on a copy of the commit in its row, which the runner recorded.
-``4fdf67a`` and ``0315f57`` hold the RTL of ``169f550``, and the units laid
-out on them have not changed since. ``5440dd9`` merges ``94a38f0`` with the
-changes of the layout, and its RTL differs only in the single-port RAM
-wrapper, which the shared buffer alone uses. The runs were made on
-22 December 2026 from 15:22 UTC, two at a time with two threads each
-(``PNR_CORES=2``, ``SYNTH_THREADS=2``, ``EQ_THREADS=2``), on a machine whose
-load rose to about twice its eight cores. Each row comes from ``make pnr
-PNR_RUNS=<run>`` with these settings, and its last column from ``make gate
-GATE_RUNS=<run>``. Recovery and removal are the worst slack of the
-asynchronous path group over both corners, and clears counts the
+``4fdf67a`` and ``0315f57`` hold the RTL of ``169f550``, and ``5440dd9``
+that of ``94a38f0``. The units laid out on them have not changed since.
+``5440dd9`` and ``5cabaef`` merge ``94a38f0`` and ``b244430`` with the
+changes of the layout, and their RTL differs from those commits only in
+the single-port RAM wrapper, which the shared buffer alone uses. The runs
+were made on 22 December 2026 from 15:22 UTC, two at a time with two
+threads each (``PNR_CORES=2``, ``SYNTH_THREADS=2``, ``EQ_THREADS=2``), on a
+machine whose load rose to about twice its eight cores. Each row comes from
+``make pnr PNR_RUNS=<run>`` with these settings, and its last column from
+``make gate GATE_RUNS=<run>``. Recovery and removal are the worst slack of
+the asynchronous path group over both corners, and clears counts the
 asynchronous clear pins that have both checks.
 
 ========  =======  =======  ======  ======  ====  =====  ====  =====  ====  ========  =======  ======  ======  ===========  ===  ====  ======  ======
@@ -618,6 +619,7 @@ err       5440dd9   26,647       0   3,262   48%    971  89.4  1,491  28.0     1
 cfg       0315f57   17,681       0   2,195   42%    854  59.7  1,134  27.0     1,385     38.6   1,711       0  proved       0.6   0.4  pass    pass
 credit    4fdf67a   36,303       0   4,555   39%    406  87.7  1,124  29.2     1,234     61.2   3,683       0  proved       1.2   1.0  pass    pass
 ing_mgmt  5440dd9   18,316       0   2,290   38%  1,189  84.7  1,289  27.3     1,674     67.5     148       0  proved       0.4   0.9  pass    pass
+ing_ds    5440dd9   69,645       0   9,027   38%    206  86.7    989  27.5     1,414     80.7     503       0  proved       2.5   1.7  pass    pass
 voq_mgmt  5440dd9   92,962       4  12,833   25%    401  85.2  1,189  25.2       969     58.1   1,703       0  proved       3.4   2.4  pass    pass
 dll_ds    5440dd9  102,442      21  21,694   36%     93  51.1    773  17.1     1,120     66.7   1,074       0  proved       4.8   2.8  pass    pass
 ========  =======  =======  ======  ======  ====  =====  ====  =====  ====  ========  =======  ======  ======  ===========  ===  ====  ======  ======
@@ -647,13 +649,21 @@ ing_mgmt  ``ing_cred_ret_cls``, ``ing_cred_ret_data``,
           ``ing_voq_close_digest``, ``ing_voq_close_ncell``,
           ``ing_voq_drop_cls``, ``ing_voq_drop_ncell``,
           ``ing_voq_link_desc``
+ing_ds    ``ing_cred_ret_cls``, ``ing_cred_ret_data``,
+          ``ing_cred_rx_cls``, ``ing_cred_rx_data``, ``ing_err_hlog``,
+          ``ing_err_msg_code``, ``ing_err_msg_rid``, ``ing_ort_cl_idx``,
+          ``ing_ort_cl_tbl``, ``ing_ort_lk_hdr``, ``ing_sb_wr_cls``,
+          ``ing_sb_wr_data``, ``ing_sb_wr_par``,
+          ``ing_voq_close_cells``, ``ing_voq_close_digest``,
+          ``ing_voq_close_ncell``, ``ing_voq_drop_cells``,
+          ``ing_voq_drop_cls``, ``ing_voq_drop_ncell``,
+          ``ing_voq_link_desc``
 voq_mgmt  ``voq_xb_ans_desc``, ``voq_xb_bc_desc``, ``voq_xb_bc_idx``,
           ``voq_xb_cand_dcred``
 dll_ds    ``dll_fo_rd_cnt``, ``dll_fo_rd_data``, ``dll_ing_data``
 ========  ==============================================================
 
-The egress and the tracker are to be laid out on a later commit, which will
-hold their repairs.
+The tracker has no layout on the current RTL (below).
 
 The run below did not finish. Its cells are those of synthesis, the minutes
 run from the start of synthesis to the stop, and the memory is the peak seen
@@ -667,8 +677,10 @@ run        RTL      cells    macros  die    reached                           mi
                                             at -683 ps
 =========  =======  =======  ======  =====  ================================  ===  ====
 
-``ort`` is a trial on the RTL of ``169f550``, because the tracker's RTL is
-being changed, and ``94a38f0`` holds part of the change. It was started at 16:01 UTC with four threads
+``ort`` is a trial on the RTL of ``169f550``, made before the tracker's
+changes of ``94a38f0`` and ``b244430``, and it was not repeated on the
+current RTL, because it showed that the unit does not finish within the
+memory that a run is allowed on the shared machine. It was started at 16:01 UTC with four threads
 (``PNR_CORES=4``, ``SYNTH_THREADS=4``, ``EQ_THREADS=4``) and a limit of
 8 GB. Synthesis took 3 minutes, ``layout/macro_grid.tcl`` placed the six
 register files in 5 seconds, and global placement took 5 minutes and
@@ -766,7 +778,6 @@ cells. Area, utilization and memory were not recorded for them.
 run       RTL      min  instances  setup  hold   setup  hold   unrouted  router  equivalence  result
                                    WC     WC     BC     BC     nets      faults
 ========  =======  ===  =========  =====  =====  =====  =====  ========  ======  ===========  ======
-ing_ds    ca3d8fe    8    167,101    400   85.0    980   27.8         0       0  proved       pass
 ing_up    eb35842    6    264,445    247   87.1    925   26.3         0       0  proved       pass
 egr_mgmt  ca3d8fe    4     50,342    979   85.5  1,460   27.1         0       0  proved       pass
 egr_ds    ca3d8fe   16    193,467    592   85.6  1,287   25.3         0       0  proved       pass
