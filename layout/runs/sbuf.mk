@@ -6,3 +6,10 @@ export MACRO_PLACEMENT_TCL = $(LAYOUT_REPO)/layout/macro_grid.tcl
 # With the banks in bank order the global placement swelled at 1.85 times
 # the routing target, so the macros are grouped by bit slice.
 export MACRO_GRID_ORDER = column
+
+# Grouped by slice at 30% utilization, the global router still lacked
+# tracks on 100,000 edges, so the unit gets the die, placement density and
+# router passes of the ordering queues.
+export CORE_UTILIZATION = 20
+export PLACE_DENSITY = 0.40
+export DETAILED_ROUTE_END_ITERATION = 64
