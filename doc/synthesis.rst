@@ -606,23 +606,24 @@ machine whose load rose to about twice its eight cores. Each row comes from
 the asynchronous path group over both corners, and clears counts the
 asynchronous clear pins that have both checks.
 
-========  =======  =======  ======  ======  ====  =====  ====  =====  ====  ========  =======  ======  ======  ===========  ===  ====  ======  ======
-run       RTL      cells    macros  area    util  setup  hold  setup  hold  recovery  removal  clears  router  equivalence  min  peak  layout  reset
-                                    um2           WC     WC    BC     BC                               faults                    GB            from X
-========  =======  =======  ======  ======  ====  =====  ====  =====  ====  ========  =======  ======  ======  ===========  ===  ====  ======  ======
-apb       5440dd9    1,052       0     135   67%  1,538  47.0  1,717  28.6     1,688     31.8      52       0  proved       0.0   0.4  pass    pass
-hp        0315f57    2,845       0     382   55%  1,248  50.3  1,587  28.4     1,606     48.3     445       0  proved       0.2   0.4  pass    pass
-fover     4fdf67a   34,833       8   6,524   43%    548  50.6    990  24.9     1,097     74.7     352       0  proved       1.3   0.7  pass    pass
-cont      4fdf67a    5,671       0     593   49%    686  54.5  1,152  29.1     1,621     52.4      70       0  proved       0.5   0.4  pass    pass
-xbar      4fdf67a   29,414       0   3,346   42%    183  59.4    799  28.1     1,663     39.4     147       0  proved       2.5   1.2  pass    pass
-err       5440dd9   26,647       0   3,262   48%    971  89.4  1,491  28.0     1,457     67.8   2,390       0  proved       0.5   0.6  pass    pass
-cfg       0315f57   17,681       0   2,195   42%    854  59.7  1,134  27.0     1,385     38.6   1,711       0  proved       0.6   0.4  pass    pass
-credit    4fdf67a   36,303       0   4,555   39%    406  87.7  1,124  29.2     1,234     61.2   3,683       0  proved       1.2   1.0  pass    pass
-ing_mgmt  5440dd9   18,316       0   2,290   38%  1,189  84.7  1,289  27.3     1,674     67.5     148       0  proved       0.4   0.9  pass    pass
-ing_ds    5440dd9   69,645       0   9,027   38%    206  86.7    989  27.5     1,414     80.7     503       0  proved       2.5   1.7  pass    pass
-voq_mgmt  5440dd9   92,962       4  12,833   25%    401  85.2  1,189  25.2       969     58.1   1,703       0  proved       3.4   2.4  pass    pass
-dll_ds    5440dd9  102,442      21  21,694   36%     93  51.1    773  17.1     1,120     66.7   1,074       0  proved       4.8   2.8  pass    pass
-========  =======  =======  ======  ======  ====  =====  ====  =====  ====  ========  =======  ======  ======  ===========  ===  ====  ======  ======
+========  =======  =======  ======  ======  ====  =====  ====  =====  ====  ========  =======  ======  ======  ===========  ====  ====  ======  ======
+run       RTL      cells    macros  area    util  setup  hold  setup  hold  recovery  removal  clears  router  equivalence  min   peak  layout  reset
+                                    um2           WC     WC    BC     BC                               faults                     GB            from X
+========  =======  =======  ======  ======  ====  =====  ====  =====  ====  ========  =======  ======  ======  ===========  ====  ====  ======  ======
+apb       5440dd9    1,052       0     135   67%  1,538  47.0  1,717  28.6     1,688     31.8      52       0  proved        0.0   0.4  pass    pass
+hp        0315f57    2,845       0     382   55%  1,248  50.3  1,587  28.4     1,606     48.3     445       0  proved        0.2   0.4  pass    pass
+fover     4fdf67a   34,833       8   6,524   43%    548  50.6    990  24.9     1,097     74.7     352       0  proved        1.3   0.7  pass    pass
+cont      4fdf67a    5,671       0     593   49%    686  54.5  1,152  29.1     1,621     52.4      70       0  proved        0.5   0.4  pass    pass
+xbar      4fdf67a   29,414       0   3,346   42%    183  59.4    799  28.1     1,663     39.4     147       0  proved        2.5   1.2  pass    pass
+err       5440dd9   26,647       0   3,262   48%    971  89.4  1,491  28.0     1,457     67.8   2,390       0  proved        0.5   0.6  pass    pass
+cfg       0315f57   17,681       0   2,195   42%    854  59.7  1,134  27.0     1,385     38.6   1,711       0  proved        0.6   0.4  pass    pass
+credit    4fdf67a   36,303       0   4,555   39%    406  87.7  1,124  29.2     1,234     61.2   3,683       0  proved        1.2   1.0  pass    pass
+ing_mgmt  5440dd9   18,316       0   2,290   38%  1,189  84.7  1,289  27.3     1,674     67.5     148       0  proved        0.4   0.9  pass    pass
+ing_ds    5440dd9   69,645       0   9,027   38%    206  86.7    989  27.5     1,414     80.7     503       0  proved        2.5   1.7  pass    pass
+voq_mgmt  5440dd9   92,962       4  12,833   25%    401  85.2  1,189  25.2       969     58.1   1,703       0  proved        3.4   2.4  pass    pass
+voq_ds    5440dd9  205,790       4  27,225   25%    217  74.0  1,119  27.8       655    108.3   2,287       0  proved       11.3   3.7  pass    pass
+dll_ds    5440dd9  102,442      21  21,694   36%     93  51.1    773  17.1     1,120     66.7   1,074       0  proved        4.8   2.8  pass    pass
+========  =======  =======  ======  ======  ====  =====  ====  =====  ====  ========  =======  ======  ======  ===========  ====  ====  ======  ======
 
 Every run routes without a router fault, meets setup, hold, recovery and
 removal at both corners, is proved equal to its RTL, and leaves reset with
@@ -659,6 +660,8 @@ ing_ds    ``ing_cred_ret_cls``, ``ing_cred_ret_data``,
           ``ing_voq_drop_cls``, ``ing_voq_drop_ncell``,
           ``ing_voq_link_desc``
 voq_mgmt  ``voq_xb_ans_desc``, ``voq_xb_bc_desc``, ``voq_xb_bc_idx``,
+          ``voq_xb_cand_dcred``
+voq_ds    ``voq_xb_ans_desc``, ``voq_xb_bc_desc``, ``voq_xb_bc_idx``,
           ``voq_xb_cand_dcred``
 dll_ds    ``dll_fo_rd_cnt``, ``dll_fo_rd_data``, ``dll_ing_data``
 ========  ==============================================================
@@ -703,27 +706,14 @@ Earlier constraints
 
 These runs lay out the RTL of ``169f550`` with the earlier constraints, under
 which the reset ports of every unit were false paths, so no recovery or
-removal check ran, and ``pclk`` was timed at 10,000 ps. The commit in the
-table is the one that the runner recorded. They were made on 21 December 2026 from 14:36 UTC
-at low priority, on a machine whose load was about three times its eight
-cores, two at a time with one thread each (``PNR_CORES=1``, ``SYNTH_THREADS=1``, ``EQ_THREADS=1``). Each row comes from ``make pnr PNR_RUNS=<run>``, and
-its last column from ``make gate GATE_RUNS=<run>``.
-
-========  =======  =======  ======  =======  ====  =====  =====  =====  =====  ======  ===========  ===  ====  ======  ======
-run       RTL      cells    macros  area     util  setup  hold   setup  hold   router  equivalence  min  peak  layout  reset
-                                    um2            WC     WC     BC     BC     faults                    GB            from X
-========  =======  =======  ======  =======  ====  =====  =====  =====  =====  ======  ===========  ===  ====  ======  ======
-voq_ds    b09a8c2  200,243       4   26,830   25%    253   54.9  1,121   25.8       0  proved        44   3.7  pass    pass
-========  =======  =======  ======  =======  ====  =====  =====  =====  =====  ======  ===========  ===  ====  ======  ======
-
-``voq_ds`` routes without a router fault, meets setup and hold at both
-corners, is proved equal to its RTL, and leaves reset with every one-bit
-output known. Four of its wide data outputs stay unknown after reset, which
-the check allows. It is the only one of these runs that finished.
-
-The other runs did not finish. Their cells are those of synthesis, the
-minutes run from the start of synthesis to the stop, and the memory is the
-peak seen until then.
+removal check ran, and ``pclk`` was timed at 10,000 ps. They were made on
+21 December
+2026 from 14:36 UTC at low priority, on a machine whose load was about three
+times its eight cores, two at a time with one thread each (``PNR_CORES=1``,
+``SYNTH_THREADS=1``, ``EQ_THREADS=1``), with ``make pnr PNR_RUNS=<run>``.
+None of them finished. Their cells are those of synthesis, the minutes run
+from the start of synthesis to the stop, and the memory is the peak seen
+until then.
 
 =========================  =======  ======  =====  =============================  ===  ====
 run                        cells    macros  die    reached                        min  peak
