@@ -20,9 +20,9 @@ Features not built or not shown
      - ``make pnr`` lays out the four-slot build unit by unit, outside CI. On
        the current RTL (``b244430``) and constraints, ``apb``, ``hp``,
        ``fover``, ``cont``, ``xbar``, ``err``, ``cfg``, ``credit``,
-       ``ing_mgmt``, ``ing_ds``, ``voq_mgmt`` and ``dll_ds`` pass every layout
-       check, recovery and removal at every asynchronous clear included.
-       ``ing_up``, ``voq_ds``, ``voq_up``, ``dll_up`` and the three egress runs
+       ``ing_mgmt``, ``ing_ds``, ``voq_mgmt``, ``voq_ds`` and ``dll_ds`` pass
+       every layout check, recovery and removal at every asynchronous clear
+       included. ``ing_up``, ``voq_up``, ``dll_up`` and the three egress runs
        have not been laid out on this RTL yet. With the earlier constraints,
        which left the unit resets untimed, ``voq_up`` was stopped in detailed
        routing, because its router alone held 6.1 GB, and ``dll_up`` was
