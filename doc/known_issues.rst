@@ -20,26 +20,26 @@ Features not built or not shown
      - ``make pnr`` lays out the four-slot build unit by unit, outside CI. On
        the current RTL (``b244430``) and constraints, ``apb``, ``hp``,
        ``fover``, ``cont``, ``xbar``, ``err``, ``cfg``, ``credit``,
-       ``ing_mgmt``, ``ing_ds``, ``voq_mgmt``, ``voq_ds`` and ``dll_ds`` pass
-       every layout check, recovery and removal at every asynchronous clear
-       included. ``ing_up``, ``voq_up``, ``dll_up`` and the three egress runs
-       have not been laid out on this RTL yet. With the earlier constraints,
-       which left the unit resets untimed, ``voq_up`` was stopped in detailed
-       routing, because its router alone held 6.1 GB, and ``dll_up`` was
-       stopped in detailed routing, 125 ps short of setup after global routing
-       on the path to ``dll_fo_rd_bad``, which leaves ``cs_dll_rply`` from the
-       SECDED flags of the replay RAM's read data without a flip-flop. ``ort``
-       has no layout. A trial (704,338 cells) on the RTL of ``169f550``, with
-       its register files placed by ``layout/macro_grid.tcl``, reached the
-       clock tree stage in 13 minutes and was stopped there at 8.3 GB, more
-       than the 8 GB that a run is allowed on the shared machine, 683 ps short
-       of setup. It was not repeated on the current RTL. Its worst path, from
-       the input ``egr_ort_qk_key`` through the compare with every quarantined
-       entry into ``u_up.g_quar.hold_q``, needs a register on the key in the
-       RTL. ``sbuf`` has no layout yet. Its banks now map to four macros of 32
-       x 144 bits each, in place of one of 32 x 576 bits that took 152,000 of
-       its 183,000 um2 and spread it over a die of 784 um. See
-       doc/synthesis.rst (Layout).
+       ``ing_mgmt``, ``ing_ds``, ``voq_mgmt``, ``voq_ds``, ``egr_mgmt`` and
+       ``dll_ds`` pass every layout check, recovery and removal at every
+       asynchronous clear included. ``ing_up``, ``voq_up``, ``egr_ds``,
+       ``egr_up`` and ``dll_up`` have not been laid out on this RTL yet. With
+       the earlier constraints, which left the unit resets untimed, ``voq_up``
+       was stopped in detailed routing, because its router alone held 6.1 GB,
+       and ``dll_up`` was stopped in detailed routing, 125 ps short of setup
+       after global routing on the path to ``dll_fo_rd_bad``, which leaves
+       ``cs_dll_rply`` from the SECDED flags of the replay RAM's read data
+       without a flip-flop. ``ort`` has no layout. A trial (704,338 cells) on
+       the RTL of ``169f550``, with its register files placed by
+       ``layout/macro_grid.tcl``, reached the clock tree stage in 13 minutes
+       and was stopped there at 8.3 GB, more than the 8 GB that a run is
+       allowed on the shared machine, 683 ps short of setup. It was not
+       repeated on the current RTL. Its worst path, from the input
+       ``egr_ort_qk_key`` through the compare with every quarantined entry into
+       ``u_up.g_quar.hold_q``, needs a register on the key in the RTL. ``sbuf``
+       has no layout yet. Its banks now map to four macros of 32 x 144 bits
+       each, in place of one of 32 x 576 bits that took 152,000 of its 183,000
+       um2 and spread it over a die of 784 um. See doc/synthesis.rst (Layout).
    * - gate-level and start-from-X runs
      - ``make gate`` starts each routed netlist from X through reset. Those
        of the units laid out on the current RTL and constraints leave reset
