@@ -20,14 +20,14 @@ Features not built or not shown
      - ``make pnr`` lays out the four-slot build unit by unit, outside CI. On
        the current RTL (``b244430``) and constraints, ``apb``, ``hp``,
        ``fover``, ``cont``, ``xbar``, ``err``, ``cfg``, ``credit``,
-       ``ing_mgmt``, ``ing_ds``, ``voq_mgmt``, ``voq_ds``, ``egr_mgmt`` and
-       ``dll_ds`` pass every layout check, recovery and removal at every
-       asynchronous clear included. ``ing_up``, ``voq_up``, ``egr_ds``,
-       ``egr_up`` and ``dll_up`` have not been laid out on this RTL yet. With
-       the earlier constraints, which left the unit resets untimed, ``voq_up``
-       was stopped in detailed routing, because its router alone held 6.1 GB,
-       and ``dll_up`` was stopped in detailed routing, 125 ps short of setup
-       after global routing on the path to ``dll_fo_rd_bad``, which leaves
+       ``ing_mgmt``, ``ing_ds``, ``voq_mgmt``, ``voq_ds``, ``egr_mgmt``,
+       ``egr_ds`` and ``dll_ds`` pass every layout check, recovery and removal
+       at every asynchronous clear included. ``ing_up``, ``voq_up``, ``egr_up``
+       and ``dll_up`` have not been laid out on this RTL yet. With the earlier
+       constraints, which left the unit resets untimed, ``voq_up`` was stopped
+       in detailed routing, because its router alone held 6.1 GB, and
+       ``dll_up`` was stopped in detailed routing, 125 ps short of setup after
+       global routing on the path to ``dll_fo_rd_bad``, which leaves
        ``cs_dll_rply`` from the SECDED flags of the replay RAM's read data
        without a flip-flop. ``ort`` has no layout. A trial (704,338 cells) on
        the RTL of ``169f550``, with its register files placed by

@@ -623,6 +623,7 @@ ing_ds    5440dd9   69,645       0   9,027   38%    206  86.7    989  27.5     1
 voq_mgmt  5440dd9   92,962       4  12,833   25%    401  85.2  1,189  25.2       969     58.1   1,703       0  proved        3.4   2.4  pass    pass
 voq_ds    5440dd9  205,790       4  27,225   25%    217  74.0  1,119  27.8       655    108.3   2,287       0  proved       11.3   3.7  pass    pass
 egr_mgmt  5cabaef   20,913       0   2,616   38%    965  85.7  1,451  28.2     1,607     62.0     281       0  proved        0.6   0.6  pass    pass
+egr_ds    5cabaef  112,736       0  13,958   40%    232  85.6  1,121  28.0       938     82.6   1,383       0  proved        3.4   2.0  pass    pass
 dll_ds    5440dd9  102,442      21  21,694   36%     93  51.1    773  17.1     1,120     66.7   1,074       0  proved        4.8   2.8  pass    pass
 ========  =======  =======  ======  ======  ====  =====  ====  =====  ====  ========  =======  ======  ======  ===========  ====  ====  ======  ======
 
@@ -669,6 +670,12 @@ egr_mgmt  ``egr_cfg_data``, ``egr_cfg_hdr``, ``egr_cred_give_cls``,
           ``egr_ort_free_idx``, ``egr_ort_key_hdr``,
           ``egr_ort_key_idx``, ``egr_xb_commit_idx``,
           ``egr_xb_commit_src``, ``egr_xb_rb_idx``
+egr_ds    ``egr_cont_err_hdr``, ``egr_cont_np_hdr``,
+          ``egr_cred_give_cls``, ``egr_cred_give_data``,
+          ``egr_dll_data``, ``egr_err_hlog``, ``egr_ort_free_idx``,
+          ``egr_ort_key_hdr``, ``egr_ort_key_idx``,
+          ``egr_xb_commit_idx``, ``egr_xb_commit_src``,
+          ``egr_xb_rb_idx``
 dll_ds    ``dll_fo_rd_cnt``, ``dll_fo_rd_data``, ``dll_ing_data``
 ========  ==============================================================
 
@@ -775,7 +782,6 @@ run       RTL      min  instances  setup  hold   setup  hold   unrouted  router 
                                    WC     WC     BC     BC     nets      faults
 ========  =======  ===  =========  =====  =====  =====  =====  ========  ======  ===========  ======
 ing_up    eb35842    6    264,445    247   87.1    925   26.3         0       0  proved       pass
-egr_ds    ca3d8fe   16    193,467    592   85.6  1,287   25.3         0       0  proved       pass
 egr_up    ca3d8fe   23    332,663    155   83.4  1,092   27.7         0       0  proved       pass
 ========  =======  ===  =========  =====  =====  =====  =====  ========  ======  ===========  ======
 
