@@ -20,17 +20,14 @@ Features not built or not shown
      - ``make pnr`` lays out the four-slot build unit by unit, outside CI. On
        the current RTL (``b244430``) and constraints, ``apb``, ``hp``,
        ``fover``, ``cont``, ``xbar``, ``err``, ``cfg``, ``credit``,
-       ``ing_mgmt``, ``ing_ds``, ``voq_mgmt``, ``voq_ds``, ``egr_mgmt``,
-       ``egr_ds`` and ``dll_ds`` pass every layout check, recovery and removal
-       at every asynchronous clear included. ``ing_up``, ``voq_up``, ``egr_up``
-       and ``dll_up`` have not been laid out on this RTL yet. With the earlier
-       constraints, which left the unit resets untimed, ``voq_up`` was stopped
-       in detailed routing, because its router alone held 6.1 GB, and
-       ``dll_up`` was stopped in detailed routing, 125 ps short of setup after
-       global routing on the path to ``dll_fo_rd_bad``, which leaves
-       ``cs_dll_rply`` from the SECDED flags of the replay RAM's read data
-       without a flip-flop. ``ort`` has no layout. A trial (704,338 cells) on
-       the RTL of ``169f550``, with its register files placed by
+       ``ing_mgmt``, ``ing_ds``, ``ing_up``, ``voq_mgmt``, ``voq_ds``,
+       ``egr_mgmt``, ``egr_ds``, ``dll_ds`` and ``dll_up`` pass every layout
+       check, recovery and removal at every asynchronous clear included.
+       ``voq_up`` and ``egr_up`` have not been laid out on this RTL yet. With
+       the earlier constraints, which left the unit resets untimed, ``voq_up``
+       was stopped in detailed routing, because its router alone held 6.1 GB.
+       ``ort`` has no layout. A trial (704,338 cells) on the RTL of
+       ``169f550``, with its register files placed by
        ``layout/macro_grid.tcl``, reached the clock tree stage in 13 minutes
        and was stopped there at 8.3 GB, more than the 8 GB that a run is
        allowed on the shared machine, 683 ps short of setup. It was not

@@ -620,11 +620,13 @@ cfg       0315f57   17,681       0   2,195   42%    854  59.7  1,134  27.0     1
 credit    4fdf67a   36,303       0   4,555   39%    406  87.7  1,124  29.2     1,234     61.2   3,683       0  proved        1.2   1.0  pass    pass
 ing_mgmt  5440dd9   18,316       0   2,290   38%  1,189  84.7  1,289  27.3     1,674     67.5     148       0  proved        0.4   0.9  pass    pass
 ing_ds    5440dd9   69,645       0   9,027   38%    206  86.7    989  27.5     1,414     80.7     503       0  proved        2.5   1.7  pass    pass
+ing_up    5cabaef  114,160       0  14,811   39%    257  87.6    939  28.0     1,197    101.5     505       0  proved        4.3   2.6  pass    pass
 voq_mgmt  5440dd9   92,962       4  12,833   25%    401  85.2  1,189  25.2       969     58.1   1,703       0  proved        3.4   2.4  pass    pass
 voq_ds    5440dd9  205,790       4  27,225   25%    217  74.0  1,119  27.8       655    108.3   2,287       0  proved       11.3   3.7  pass    pass
 egr_mgmt  5cabaef   20,913       0   2,616   38%    965  85.7  1,451  28.2     1,607     62.0     281       0  proved        0.6   0.6  pass    pass
 egr_ds    5cabaef  112,736       0  13,958   40%    232  85.6  1,121  28.0       938     82.6   1,383       0  proved        3.4   2.0  pass    pass
 dll_ds    5440dd9  102,442      21  21,694   36%     93  51.1    773  17.1     1,120     66.7   1,074       0  proved        4.8   2.8  pass    pass
+dll_up    5440dd9  237,365      41  45,396   37%     33  77.5    759  26.7       583     75.7   1,224       0  proved       20.5   5.5  pass    pass
 ========  =======  =======  ======  ======  ====  =====  ====  =====  ====  ========  =======  ======  ======  ===========  ====  ====  ======  ======
 
 Every run routes without a router fault, meets setup, hold, recovery and
@@ -661,6 +663,15 @@ ing_ds    ``ing_cred_ret_cls``, ``ing_cred_ret_data``,
           ``ing_voq_close_ncell``, ``ing_voq_drop_cells``,
           ``ing_voq_drop_cls``, ``ing_voq_drop_ncell``,
           ``ing_voq_link_desc``
+ing_up    ``ing_cred_ret_cls``, ``ing_cred_ret_data``,
+          ``ing_cred_rx_cls``, ``ing_cred_rx_data``, ``ing_err_hlog``,
+          ``ing_err_msg_code``, ``ing_err_msg_rid``, ``ing_ort_cl_idx``,
+          ``ing_ort_cl_tbl``, ``ing_ort_lk_hdr``, ``ing_sb_wr_cls``,
+          ``ing_sb_wr_data``, ``ing_sb_wr_par``,
+          ``ing_voq_close_cells``, ``ing_voq_close_digest``,
+          ``ing_voq_close_ncell``, ``ing_voq_drop_cells``,
+          ``ing_voq_drop_cls``, ``ing_voq_drop_ncell``,
+          ``ing_voq_link_desc``
 voq_mgmt  ``voq_xb_ans_desc``, ``voq_xb_bc_desc``, ``voq_xb_bc_idx``,
           ``voq_xb_cand_dcred``
 voq_ds    ``voq_xb_ans_desc``, ``voq_xb_bc_desc``, ``voq_xb_bc_idx``,
@@ -677,9 +688,15 @@ egr_ds    ``egr_cont_err_hdr``, ``egr_cont_np_hdr``,
           ``egr_xb_commit_idx``, ``egr_xb_commit_src``,
           ``egr_xb_rb_idx``
 dll_ds    ``dll_fo_rd_cnt``, ``dll_fo_rd_data``, ``dll_ing_data``
+dll_up    ``dll_fo_rd_cnt``, ``dll_fo_rd_data``, ``dll_ing_data``
 ========  ==============================================================
 
-The tracker has no layout on the current RTL (below).
+The worst setup path of ``dll_up``, with 33 ps to spare, runs from the
+replay reader's rotation register ``u_rply.rs_rot_q`` through the replay
+RAM and the SECDED flags of its read data to the output ``dll_fo_rd_bad``,
+which leaves the unit without a flip-flop. It missed by 112 ps after global
+routing and was met by the repair after it. The tracker has no layout on the
+current RTL (below).
 
 The run below did not finish. Its cells are those of synthesis, the minutes
 run from the start of synthesis to the stop, and the memory is the peak seen
@@ -736,7 +753,6 @@ run                        cells    macros  die    reached                      
 ``sbuf``, macro grid       240,322      32    784  global placement, 36 minutes,   40   3.6
                                                    -3,260 ps
 ``voq_up``                 240,182       4    434  detailed routing, first pass    62   6.1
-``dll_up``                 151,517      41    355  detailed routing, first pass    48   3.6
 =========================  =======  ======  =====  =============================  ===  ====
 
 The first ``sbuf`` run was stopped after 22 minutes in the macro placer.
@@ -756,18 +772,6 @@ after the initial routing, before its first repair pass, when the run was
 stopped at 16:59, because the router alone held 6.1 GB, more than the 6 GB
 that these runs were allowed on the shared machine. It needs a run with more memory.
 
-``dll_up`` was started at 16:28 with its register files placed by
-``layout/macro_grid.tcl`` in five columns, and stopped at 17:16 in its first
-routing pass, so that the records could be written in the session's time.
-After global routing and its repair it missed setup at the slow corner by
-125 ps (total -43,394 ps). The worst path runs from ``u_rply.rs_rot_q`` to
-the output ``dll_fo_rd_bad``, the replay reader's nullify mark, which is
-formed in the same cycle from the SECDED flags of the replay RAM's read data
-(``rs_dbe`` in ``cs_dll_rply``) and leaves the unit without a flip-flop.
-doc/unit_interfaces.rst does not list it among the combinational outputs, so
-the fix belongs in the RTL: the mark should leave a register, or the port
-should be listed with the depth that its receiver allows.
-
 Earlier RTL
 ^^^^^^^^^^^
 
@@ -781,12 +785,10 @@ cells. Area, utilization and memory were not recorded for them.
 run       RTL      min  instances  setup  hold   setup  hold   unrouted  router  equivalence  result
                                    WC     WC     BC     BC     nets      faults
 ========  =======  ===  =========  =====  =====  =====  =====  ========  ======  ===========  ======
-ing_up    eb35842    6    264,445    247   87.1    925   26.3         0       0  proved       pass
 egr_up    ca3d8fe   23    332,663    155   83.4  1,092   27.7         0       0  proved       pass
 ========  =======  ===  =========  =====  =====  =====  =====  ========  ======  ===========  ======
 
-``ca3d8fe`` and ``eb35842`` come before the later changes to the egress and
-ingress. The netlists of these runs left reset with every one-bit output
+``ca3d8fe`` comes before the later changes to the egress. The netlists of these runs left reset with every one-bit output
 known, and the crossbar's four unit tests passed on its synthesized netlist,
 in the same hours. Neither check was repeated.
 
