@@ -692,9 +692,9 @@ dll_up    ``dll_fo_rd_cnt``, ``dll_fo_rd_data``, ``dll_ing_data``
 ========  ==============================================================
 
 The worst setup path of ``dll_up``, with 33 ps to spare, runs from the
-replay reader's rotation register ``u_rply.rs_rot_q`` through the replay
-RAM and the SECDED flags of its read data to the output ``dll_fo_rd_bad``,
-which leaves the unit without a flip-flop. It missed by 112 ps after global
+replay reader's bank rotation ``u_rply.rs_rot_q`` through the multiplexer
+over the replay banks' read data and its SECDED check to the output
+``dll_fo_rd_bad``, which leaves the unit without a flip-flop. It missed by 112 ps after global
 routing and was met by the repair after it. The tracker has no layout on the
 current RTL (below).
 
