@@ -21,11 +21,11 @@ Features not built or not shown
        the current RTL (``b244430``) and constraints, ``apb``, ``hp``,
        ``fover``, ``cont``, ``xbar``, ``err``, ``cfg``, ``credit``,
        ``ing_mgmt``, ``ing_ds``, ``ing_up``, ``voq_mgmt``, ``voq_ds``,
-       ``egr_mgmt``, ``egr_ds``, ``dll_ds`` and ``dll_up`` pass every layout
-       check, recovery and removal at every asynchronous clear included.
-       ``voq_up`` and ``egr_up`` have not been laid out on this RTL yet. With
-       the earlier constraints, which left the unit resets untimed, ``voq_up``
-       was stopped in detailed routing, because its router alone held 6.1 GB.
+       ``egr_mgmt``, ``egr_ds``, ``egr_up``, ``dll_ds`` and ``dll_up`` pass
+       every layout check, recovery and removal at every asynchronous clear
+       included. ``voq_up`` has not been laid out on this RTL yet. With the
+       earlier constraints, which left the unit resets untimed, ``voq_up`` was
+       stopped in detailed routing, because its router alone held 6.1 GB.
        ``ort`` has no layout. A trial (704,338 cells) on the RTL of
        ``169f550``, with its register files placed by
        ``layout/macro_grid.tcl``, reached the clock tree stage in 13 minutes
@@ -40,8 +40,7 @@ Features not built or not shown
    * - gate-level and start-from-X runs
      - ``make gate`` starts each routed netlist from X through reset. Those
        of the units laid out on the current RTL and constraints leave reset
-       with every one-bit output known. The netlists of the egress on
-       ``ca3d8fe`` passed too, and were not repeated. No top-level test runs on a
+       with every one-bit output known. No top-level test runs on a
        netlist.
    * - unit tests on synthesized netlists
      - ``make gate GATE_UNITS=...`` runs them, and no test failed on

@@ -625,6 +625,7 @@ voq_mgmt  5440dd9   92,962       4  12,833   25%    401  85.2  1,189  25.2      
 voq_ds    5440dd9  205,790       4  27,225   25%    217  74.0  1,119  27.8       655    108.3   2,287       0  proved       11.3   3.7  pass    pass
 egr_mgmt  5cabaef   20,913       0   2,616   38%    965  85.7  1,451  28.2     1,607     62.0     281       0  proved        0.6   0.6  pass    pass
 egr_ds    5cabaef  112,736       0  13,958   40%    232  85.6  1,121  28.0       938     82.6   1,383       0  proved        3.4   2.0  pass    pass
+egr_up    5cabaef  158,212       0  19,280   43%     87  83.9  1,049  27.7       892     97.8   1,531       0  proved        4.4   2.6  pass    pass
 dll_ds    5440dd9  102,442      21  21,694   36%     93  51.1    773  17.1     1,120     66.7   1,074       0  proved        4.8   2.8  pass    pass
 dll_up    5440dd9  237,365      41  45,396   37%     33  77.5    759  26.7       583     75.7   1,224       0  proved       20.5   5.5  pass    pass
 ========  =======  =======  ======  ======  ====  =====  ====  =====  ====  ========  =======  ======  ======  ===========  ====  ====  ======  ======
@@ -682,6 +683,12 @@ egr_mgmt  ``egr_cfg_data``, ``egr_cfg_hdr``, ``egr_cred_give_cls``,
           ``egr_ort_key_idx``, ``egr_xb_commit_idx``,
           ``egr_xb_commit_src``, ``egr_xb_rb_idx``
 egr_ds    ``egr_cont_err_hdr``, ``egr_cont_np_hdr``,
+          ``egr_cred_give_cls``, ``egr_cred_give_data``,
+          ``egr_dll_data``, ``egr_err_hlog``, ``egr_ort_free_idx``,
+          ``egr_ort_key_hdr``, ``egr_ort_key_idx``,
+          ``egr_xb_commit_idx``, ``egr_xb_commit_src``,
+          ``egr_xb_rb_idx``
+egr_up    ``egr_cont_err_hdr``, ``egr_cont_np_hdr``,
           ``egr_cred_give_cls``, ``egr_cred_give_data``,
           ``egr_dll_data``, ``egr_err_hlog``, ``egr_ort_free_idx``,
           ``egr_ort_key_hdr``, ``egr_ort_key_idx``,
@@ -771,27 +778,6 @@ routing (47,927 um2, 26% utilization). Its router had 80,879 violations
 after the initial routing, before its first repair pass, when the run was
 stopped at 16:59, because the router alone held 6.1 GB, more than the 6 GB
 that these runs were allowed on the shared machine. It needs a run with more memory.
-
-Earlier RTL
-^^^^^^^^^^^
-
-The runs below lay out earlier RTL with the earlier constraints, and their
-units have no run on the current RTL and constraints. They were made on
-21 December 2026 between 00:56 and 03:20 UTC, before the RAM macros, with
-the figures that the runner then gave. Their instances count fill and tap
-cells. Area, utilization and memory were not recorded for them.
-
-========  =======  ===  =========  =====  =====  =====  =====  ========  ======  ===========  ======
-run       RTL      min  instances  setup  hold   setup  hold   unrouted  router  equivalence  result
-                                   WC     WC     BC     BC     nets      faults
-========  =======  ===  =========  =====  =====  =====  =====  ========  ======  ===========  ======
-egr_up    ca3d8fe   23    332,663    155   83.4  1,092   27.7         0       0  proved       pass
-========  =======  ===  =========  =====  =====  =====  =====  ========  ======  ===========  ======
-
-``ca3d8fe`` comes before the later changes to the egress. The netlists of these runs left reset with every one-bit output
-known, and the crossbar's four unit tests passed on its synthesized netlist,
-in the same hours. Neither check was repeated.
-
 
 Not yet measured
 ----------------
