@@ -23,20 +23,25 @@ Features not built or not shown
        ``ing_mgmt``, ``ing_ds``, ``ing_up``, ``voq_mgmt``, ``voq_ds``,
        ``egr_mgmt``, ``egr_ds``, ``egr_up``, ``dll_ds`` and ``dll_up`` pass
        every layout check, recovery and removal at every asynchronous clear
-       included. ``voq_up`` has not been laid out on this RTL yet. With the
-       earlier constraints, which left the unit resets untimed, ``voq_up`` was
-       stopped in detailed routing, because its router alone held 6.1 GB.
-       ``ort`` has no layout. A trial (704,338 cells) on the RTL of
-       ``169f550``, with its register files placed by
-       ``layout/macro_grid.tcl``, reached the clock tree stage in 13 minutes
-       and was stopped there at 8.3 GB, more than the 8 GB that a run is
-       allowed on the shared machine, 683 ps short of setup. It was not
-       repeated on the current RTL. Its worst path, from the input
-       ``egr_ort_qk_key`` through the compare with every quarantined entry into
-       ``u_up.g_quar.hold_q``, needs a register on the key in the RTL. ``sbuf``
-       has no layout yet. Its banks now map to four macros of 32 x 144 bits
-       each, in place of one of 32 x 576 bits that took 152,000 of its 183,000
-       um2 and spread it over a die of 784 um. See doc/synthesis.rst (Layout).
+       included. ``voq_up`` went through the flow but misses setup by 69 ps at
+       the slow corner, on inputs whose registers sit 453 ps down a clock tree
+       that spent 243 ps of skew on setup, so that their hold buffers took the
+       time. A run with the skew bounded was started at 17:37. ``ort`` has no
+       layout. A trial (704,338 cells) on the RTL of ``169f550``, with its
+       register files placed by ``layout/macro_grid.tcl``, reached the clock
+       tree stage in 13 minutes and was stopped there at 7.9 GB and growing,
+       against the 8 GB that a run is allowed on the shared machine, 683 ps
+       short of setup. It was not repeated on the current RTL. Its worst path,
+       from the input ``egr_ort_qk_key`` through the compare with every
+       quarantined entry into ``u_up.g_quar.hold_q``, needs a register on the
+       key in the RTL. ``sbuf`` has no layout. Its banks now map to four macros
+       of 32 x 144 bits each, in place of one of 32 x 576 bits that took
+       152,000 of its 183,000 um2. Every reader selects from every bank and
+       every bank from every writer, 576 bits wide. With the macros grouped by
+       bit slice the global router lacked tracks on about 100,000 edges at 30%
+       utilization, and at 20% (a die of 607 um) it was still routing at 17:40,
+       with setup met after the clock tree stage and hold missed by 843 ps at
+       inputs behind 870 ps of clock tree. See doc/synthesis.rst (Layout).
    * - gate-level and start-from-X runs
      - ``make gate`` starts each routed netlist from X through reset. Those
        of the units laid out on the current RTL and constraints leave reset

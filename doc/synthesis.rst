@@ -705,79 +705,92 @@ over the replay banks' read data and its SECDED check to the output
 routing and was met by the repair after it. The tracker has no layout on the
 current RTL (below).
 
-The run below did not finish. Its cells are those of synthesis, the minutes
-run from the start of synthesis to the stop, and the memory is the peak seen
-until then.
+The run below went through the flow and failed sign-off.
 
-=========  =======  =======  ======  =====  ================================  ===  ====
-run        RTL      cells    macros  die    reached                           min  peak
-                                     (um)                                          GB
-=========  =======  =======  ======  =====  ================================  ===  ====
-``ort``    750cb09  704,338       6    586  clock tree stage, setup repair     14   8.3
-                                            at -683 ps
-=========  =======  =======  ======  =====  ================================  ===  ====
+======  =======  =======  ======  ======  ====  =====  ====  =====  ====  ========  =======  ======  ======  ===========  ====  ====  ======  ======
+run     RTL      cells    macros  area    util  setup  hold  setup  hold  recovery  removal  clears  router  equivalence  min   peak  layout  reset
+                                  um2           WC     WC    BC     BC                               faults                     GB            from X
+======  =======  =======  ======  ======  ====  =====  ====  =====  ====  ========  =======  ======  ======  ===========  ====  ====  ======  ======
+voq_up  5cabaef  361,984       4  48,040   26%    -69  43.6  1,016  26.6       858    126.5   3,072       0  proved       25.5   6.2  fail    pass
+======  =======  =======  ======  ======  ====  =====  ====  =====  ====  ========  =======  ======  ======  ===========  ====  ====  ======  ======
+
+``voq_up`` misses setup at the slow corner by 69 ps on the path from the
+input ``ing_voq_link_desc`` into the staged descriptor row
+``u_store.desc_row_p1``, which passes 53 hold buffers and 2 ns on the way.
+The tree builder spent 243 ps of skew on setup (latency 298 to 541 ps), so
+these registers sit 453 ps down the tree, and the hold repair gave their
+inputs the chains that the fast corner asked for. Every other check passed,
+and its four wide outputs ``voq_xb_*`` stay unknown after reset, as in the
+other queues.
+A second run (``edc7a4e``, started at 17:37) bounds the skew to 100 ps
+with ``CTS_ARGS`` in ``layout/runs/voq_up.mk``.
+
+The runs below did not finish. Their cells are those of synthesis, the
+minutes run from the start of synthesis to the stop, and the memory is the
+peak seen until then.
+
+=====================  =======  =======  ======  =====  ==============================  ===  ====
+run                    RTL      cells    macros  die    reached                         min  peak
+                                                 (um)                                        GB
+=====================  =======  =======  ======  =====  ==============================  ===  ====
+``ort``                750cb09  704,338       6    586  clock tree stage, setup repair   14   7.9
+                                                        at -683 ps
+``sbuf``, bank order   25004fa  238,896     128    496  clock tree stage, hold repair    36   5.3
+``sbuf``, slice order  d9ee982  238,896     128    496  global routing, 962,896 tracks   37   5.8
+                                                        over on 711,522 edges
+``sbuf``, slice order,  e1c8afd  238,896     128    607  global routing at 17:40,         \-    \-
+20% utilization                                         179,717 tracks over on
+                                                        120,730 edges
+=====================  =======  =======  ======  =====  ==============================  ===  ====
 
 ``ort`` is a trial on the RTL of ``169f550``, made before the tracker's
-changes of ``94a38f0`` and ``b244430``, and it was not repeated on the
-current RTL, because it showed that the unit does not finish within the
-memory that a run is allowed on the shared machine. It was started at 16:01 UTC with four threads
-(``PNR_CORES=4``, ``SYNTH_THREADS=4``, ``EQ_THREADS=4``) and a limit of
-8 GB. Synthesis took 3 minutes, ``layout/macro_grid.tcl`` placed the six
-register files in 5 seconds, and global placement took 5 minutes and
-peaked at 7.0 GB. The run was stopped at 16:15 in the setup repair of the
-clock tree stage, when it held 8.3 GB. After detailed placement the worst
+changes of ``94a38f0`` and ``b244430``. It was started at 16:01 UTC with
+four threads (``PNR_CORES=4``, ``SYNTH_THREADS=4``, ``EQ_THREADS=4``) and
+watched for the 8 GB that a run is allowed on the shared machine. Synthesis
+took 3 minutes, ``layout/macro_grid.tcl`` placed the six register files in
+5 seconds, and global placement took 5 minutes and peaked at 6.7 GB. The
+run was stopped at 16:15 in the setup repair of the clock tree stage, when
+it held 7.9 GB and was still growing. After detailed placement the worst
 setup slack at the slow corner was -1,262 ps, and the repair had brought it
 to -683 ps in five passes. The worst path runs from the input
 ``egr_ort_qk_key``, which arrives 500 ps into the cycle, through its compare
 with the key of every quarantined entry of the upstream table (1,024
 entries, spread over a die of 586 um) into ``u_up.g_quar.hold_q``. The
-tracker thus needs more than 8 GB at the clock tree stage, and the
+tracker thus needs more memory than a run is allowed here, and the
 quarantine check needs a register on the key in the RTL, which moves
-``ort_egr_qk_hold`` a cycle later, before the unit can meet setup. Its
-synthesis misses 2.5 ns by 38 ps on the path from the input
-``ing_ort_cl_valid`` to ``u_up.tbl_count_q``, which the layout estimate of
-synthesis meets with 51 ps to spare.
+``ort_egr_qk_hold`` a cycle later, before the unit can meet setup. For that
+reason it was not repeated on the current RTL. Its synthesis misses 2.5 ns
+by 38 ps on the path from the input ``ing_ort_cl_valid`` to
+``u_up.tbl_count_q``, which the layout estimate of synthesis meets with
+51 ps to spare.
 
-Earlier constraints
-^^^^^^^^^^^^^^^^^^^
+Each bank of the shared buffer used to be one macro of 32 x 576 bits,
+whose 1,160 pins on one edge made it 169 um tall and, with the width of at
+least a sixth of the height, 28 um wide, six times the area that its bits
+take. The 32 banks filled 152,000 of the 183,000 um2 of the unit, spread it
+over a die of 784 um, and its run with the earlier constraints was stopped
+in global placement at -3,260 ps. The wrapper now splits a single-port array
+into columns of at most 144 bits, so each bank is four macros of
+32 x 144 bits (7.5 by 44.5 um), and the 128 macros take 42,489 um2. Every
+reader selects its cell from every bank, and every bank its write data from
+every writer, 576 bits wide, which makes the unit's wiring dense.
 
-These runs lay out the RTL of ``169f550`` with the earlier constraints, under
-which the reset ports of every unit were false paths, so no recovery or
-removal check ran, and ``pclk`` was timed at 10,000 ps. They were made on
-21 December
-2026 from 14:36 UTC at low priority, on a machine whose load was about three
-times its eight cores, two at a time with one thread each (``PNR_CORES=1``,
-``SYNTH_THREADS=1``, ``EQ_THREADS=1``), with ``make pnr PNR_RUNS=<run>``.
-None of them finished. Their cells are those of synthesis, the minutes run
-from the start of synthesis to the stop, and the memory is the peak seen
-until then.
-
-=========================  =======  ======  =====  =============================  ===  ====
-run                        cells    macros  die    reached                        min  peak
-                                            (um)                                       GB
-=========================  =======  ======  =====  =============================  ===  ====
-``sbuf``, macro placer     240,322      32    784  macro placement, 22 minutes     28   1.4
-``sbuf``, macro grid       240,322      32    784  global placement, 36 minutes,   40   3.6
-                                                   -3,260 ps
-``voq_up``                 240,182       4    434  detailed routing, first pass    62   6.1
-=========================  =======  ======  =====  =============================  ===  ====
-
-The first ``sbuf`` run was stopped after 22 minutes in the macro placer.
-The second, with its banks placed by ``layout/macro_grid.tcl`` in eight
-columns of four, placed them in 9 seconds, but timing-driven global
-placement reported a worst slack of -3,260 ps (total -6,305 ns) after 316
-iterations, and the run was stopped at 16:18 to free its core for
-``dll_up``. The shape of its banks is the cause to look at first:
-``fakeram7_32x576`` has its 1,160 pins on one edge, so it is 169 um tall,
-and the width limit of a sixth of the height makes it 28 um wide, six
-times the area that its bits take. The 32 banks then fill 152,000 of the
-183,000 um2 of the unit and spread it over a die of 784 um.
-
-``voq_up`` met setup at the slow corner with 112 ps to spare after global
-routing (47,927 um2, 26% utilization). Its router had 80,879 violations
-after the initial routing, before its first repair pass, when the run was
-stopped at 16:59, because the router alone held 6.1 GB, more than the 6 GB
-that these runs were allowed on the shared machine. It needs a run with more memory.
+With the macros in bank order (``25004fa``) global placement swelled at
+1.85 times the routing target with 20 m of wire, and setup missed by
+2,049 ps after detailed placement. That run was stopped at 16:41 in the
+clock tree stage to free its cores. With the macros grouped by bit slice
+(``MACRO_GRID_ORDER = column``, ``d9ee982``) the wire fell to 11 m and the
+estimate to 1.41 of the target. That run met setup after the clock tree
+stage with 7 ps to spare, but missed hold by 498 ps from the inputs
+``voq_sb_free_cls`` into ``u_acct.used_q``, whose registers sat 700 ps down
+the clock tree, and the global router still lacked tracks on 100,819 edges
+after ten of its extra passes, when it was stopped at 17:05. A third run (``e1c8afd``, started at 17:06 with three threads) gives the
+unit 20% utilization, a placement density of 0.40 and 64 router passes, the
+settings of the ordering queues, on a die of 607 um. It met setup after the
+clock tree stage with 4 ps to spare and missed hold by 843 ps from the
+inputs ``voq_sb_free_cell`` into ``u_alloc.free_cell_p1``, whose registers
+sit 870 ps down the clock tree (about 145 ps in the other units), and at
+17:40 its global router had 179,717 tracks over on 120,730 edges.
 
 Not yet measured
 ----------------
