@@ -39,9 +39,11 @@ Features not built or not shown
        152,000 of its 183,000 um2. Every reader selects from every bank and
        every bank from every writer, 576 bits wide. With the macros grouped by
        bit slice the global router lacked tracks on about 100,000 edges at 30%
-       utilization, and at 20% (a die of 607 um) it was still routing at 17:40,
-       with setup met after the clock tree stage and hold missed by 843 ps at
-       inputs behind 870 ps of clock tree. See doc/synthesis.rst (Layout).
+       utilization, and at 20% (a die of 607 um) it stopped with 151,174 tracks
+       over on 95,763 edges, with setup met after the clock tree stage and hold
+       missed by 843 ps at inputs behind 870 ps of clock tree. The unit needs
+       fewer wires between its banks and ports before it can be routed. See
+       doc/synthesis.rst (Layout).
    * - gate-level and start-from-X runs
      - ``make gate`` starts each routed netlist from X through reset. Those
        of the units laid out on the current RTL and constraints leave reset

@@ -738,9 +738,8 @@ run                    RTL      cells    macros  die    reached                 
 ``sbuf``, bank order   25004fa  238,896     128    496  clock tree stage, hold repair    36   5.3
 ``sbuf``, slice order  d9ee982  238,896     128    496  global routing, 962,896 tracks   37   5.8
                                                         over on 711,522 edges
-``sbuf``, slice order,  e1c8afd  238,896     128    607  global routing at 17:40,         \-    \-
-20% utilization                                         179,717 tracks over on
-                                                        120,730 edges
+``sbuf``, slice order,  e1c8afd  238,896     128    607  global routing, 151,174 tracks   36   5.9
+20% utilization                                         over on 95,763 edges
 =====================  =======  =======  ======  =====  ==============================  ===  ====
 
 ``ort`` is a trial on the RTL of ``169f550``, made before the tracker's
@@ -789,8 +788,12 @@ unit 20% utilization, a placement density of 0.40 and 64 router passes, the
 settings of the ordering queues, on a die of 607 um. It met setup after the
 clock tree stage with 4 ps to spare and missed hold by 843 ps from the
 inputs ``voq_sb_free_cell`` into ``u_alloc.free_cell_p1``, whose registers
-sit 870 ps down the clock tree (about 145 ps in the other units), and at
-17:40 its global router had 179,717 tracks over on 120,730 edges.
+sit 870 ps down the clock tree (about 145 ps in the other units). Its
+global router stopped at 17:42 after 13 extra passes with 151,174 tracks
+over on 95,763 edges (GRT-0116), so the flow ended there. The unit needs
+fewer wires between its banks and ports, from the RTL or from a
+floorplan that places each slice's multiplexers between its banks and its
+ports, before it can be routed.
 
 Not yet measured
 ----------------
