@@ -729,18 +729,18 @@ The runs below did not finish. Their cells are those of synthesis, the
 minutes run from the start of synthesis to the stop, and the memory is the
 peak seen until then.
 
-=====================  =======  =======  ======  =====  ==============================  ===  ====
-run                    RTL      cells    macros  die    reached                         min  peak
-                                                 (um)                                        GB
-=====================  =======  =======  ======  =====  ==============================  ===  ====
-``ort``                750cb09  704,338       6    586  clock tree stage, setup repair   14   7.9
-                                                        at -683 ps
-``sbuf``, bank order   25004fa  238,896     128    496  clock tree stage, hold repair    36   5.3
-``sbuf``, slice order  d9ee982  238,896     128    496  global routing, 962,896 tracks   37   5.8
-                                                        over on 711,522 edges
-``sbuf``, slice order,  e1c8afd  238,896     128    607  global routing, 151,174 tracks   36   5.9
-20% utilization                                         over on 95,763 edges
-=====================  =======  =======  ======  =====  ==============================  ===  ====
+========================  =======  =======  ======  =====  ==============================  ===  ====
+run                       RTL      cells    macros  die    reached                         min  peak
+                                                    (um)                                        GB
+========================  =======  =======  ======  =====  ==============================  ===  ====
+``ort``                   750cb09  704,338       6    586  clock tree stage, setup repair   14   7.9
+                                                           at -683 ps
+``sbuf``, bank order      25004fa  238,896     128    496  clock tree stage, hold repair    36   5.3
+``sbuf``, slice order     d9ee982  238,896     128    496  global routing, 962,896 tracks   37   5.8
+                                                           over on 711,522 edges
+``sbuf``, at 20%          e1c8afd  238,896     128    607  global routing, 151,174 tracks   36   5.9
+                                                           over on 95,763 edges
+========================  =======  =======  ======  =====  ==============================  ===  ====
 
 ``ort`` is a trial on the RTL of ``169f550``, made before the tracker's
 changes of ``94a38f0`` and ``b244430``. It was started at 16:01 UTC with
