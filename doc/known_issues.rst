@@ -26,8 +26,10 @@ Features not built or not shown
        included. ``voq_up`` went through the flow but misses setup by 69 ps at
        the slow corner, on inputs whose registers sit 453 ps down a clock tree
        that spent 243 ps of skew on setup, so that their hold buffers took the
-       time. A run with the skew bounded was started at 17:37. ``ort`` has no
-       layout. A trial (704,338 cells) on the RTL of ``169f550``, with its
+       time. A run with the skew bounded to 100 ps routed without a violation
+       and met setup after global routing with 96 ps to spare, but stopped when
+       the disk was full, and its repeat had not finished at 18:20. ``ort`` has
+       no layout. A trial (704,338 cells) on the RTL of ``169f550``, with its
        register files placed by ``layout/macro_grid.tcl``, reached the clock
        tree stage in 13 minutes and was stopped there at 7.9 GB and growing,
        against the 8 GB that a run is allowed on the shared machine, 683 ps

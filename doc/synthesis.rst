@@ -542,9 +542,12 @@ run           settings
               passes, because 24 passes left nets unrouted
 ``voq_ds``    the settings of ``voq_mgmt``, whose unit it lays out with
               more rows
-``voq_up``    the same
-``sbuf``      macros placed by ``layout/macro_grid.tcl``, because the
-              macro placer had not placed its 32 banks after 22 minutes
+``voq_up``    the same, and the clock skew bounded to 100 ps, because the
+              tree builder put its input registers 453 ps down the tree
+``sbuf``      macros placed by ``layout/macro_grid.tcl`` in bit slices,
+              because the macro placer had not placed its banks after 22
+              minutes, and the die, placement density and router passes of
+              ``voq_mgmt``
 ``dll_up``    macros placed by ``layout/macro_grid.tcl``, because it has
               41 of them
 ``ort``       macros placed by ``layout/macro_grid.tcl``, because the
@@ -553,8 +556,9 @@ run           settings
 ============  ===========================================================
 
 ``layout/macro_grid.tcl`` is the flow's ``MACRO_PLACEMENT_TCL``. It sorts
-the macros by name, so that the banks of one array stand together, and
-stacks them in columns, 10 um apart at least. The width that the columns
+the macros by name, so that the banks of one array stand together, or by
+the column of the array they hold where ``MACRO_GRID_ORDER`` is ``column``,
+and stacks them in columns, 10 um apart at least. The width that the columns
 leave is shared out as channels of standard cells, one to the left of each
 column, where the macros have their pins. The macros are fixed, and the
 macro placer then leaves them where they are. The positions are snapped to
@@ -723,7 +727,12 @@ inputs the chains that the fast corner asked for. Every other check passed,
 and its four wide outputs ``voq_xb_*`` stay unknown after reset, as in the
 other queues.
 A second run (``edc7a4e``, started at 17:37) bounds the skew to 100 ps
-with ``CTS_ARGS`` in ``layout/runs/voq_up.mk``.
+with ``CTS_ARGS`` in ``layout/runs/voq_up.mk``. Its tree came out at 385 to
+453 ps of latency with 67 ps of skew, it met setup after global routing
+with 96 ps to spare, and its router finished with no violation, but the
+run stopped at 17:55 when the shared disk was full and the routed layout
+could not be written (ODB-0172). It was started again at 18:01 with four
+threads and had not finished at 18:20.
 
 The runs below did not finish. Their cells are those of synthesis, the
 minutes run from the start of synthesis to the stop, and the memory is the
