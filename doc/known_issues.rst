@@ -21,31 +21,25 @@ Features not built or not shown
        the current RTL (``b244430``) and constraints, ``apb``, ``hp``,
        ``fover``, ``cont``, ``xbar``, ``err``, ``cfg``, ``credit``,
        ``ing_mgmt``, ``ing_ds``, ``ing_up``, ``voq_mgmt``, ``voq_ds``,
-       ``egr_mgmt``, ``egr_ds``, ``egr_up``, ``dll_ds`` and ``dll_up`` pass
-       every layout check, recovery and removal at every asynchronous clear
-       included. ``voq_up`` went through the flow but misses setup by 69 ps at
-       the slow corner, on inputs whose registers sit 453 ps down a clock tree
-       that spent 243 ps of skew on setup, so that their hold buffers took the
-       time. A run with the skew bounded to 100 ps routed without a violation
-       and met setup after global routing with 96 ps to spare, but stopped when
-       the disk was full, and its repeat had not finished at 18:20. ``ort`` has
-       no layout. A trial (704,338 cells) on the RTL of ``169f550``, with its
-       register files placed by ``layout/macro_grid.tcl``, reached the clock
-       tree stage in 13 minutes and was stopped there at 7.9 GB and growing,
-       against the 8 GB that a run is allowed on the shared machine, 683 ps
-       short of setup. It was not repeated on the current RTL. Its worst path,
-       from the input ``egr_ort_qk_key`` through the compare with every
-       quarantined entry into ``u_up.g_quar.hold_q``, needs a register on the
-       key in the RTL. ``sbuf`` has no layout. Its banks now map to four macros
-       of 32 x 144 bits each, in place of one of 32 x 576 bits that took
-       152,000 of its 183,000 um2. Every reader selects from every bank and
-       every bank from every writer, 576 bits wide. With the macros grouped by
-       bit slice the global router lacked tracks on about 100,000 edges at 30%
-       utilization, and at 20% (a die of 607 um) it stopped with 151,174 tracks
-       over on 95,763 edges, with setup met after the clock tree stage and hold
-       missed by 843 ps at inputs behind 870 ps of clock tree. The unit needs
-       fewer wires between its banks and ports before it can be routed. See
-       doc/synthesis.rst (Layout).
+       ``voq_up``, ``egr_mgmt``, ``egr_ds``, ``egr_up``, ``dll_ds`` and
+       ``dll_up`` pass every layout check, recovery and removal at every
+       asynchronous clear included. ``ort`` has no layout. A trial (704,338
+       cells) on the RTL of ``169f550``, with its register files placed by
+       ``layout/macro_grid.tcl``, reached the clock tree stage in 13 minutes
+       and was stopped there at 7.9 GB and growing, against the 8 GB that a run
+       is allowed on the shared machine, 683 ps short of setup. It was not
+       repeated on the current RTL. Its worst path, from the input
+       ``egr_ort_qk_key`` through the compare with every quarantined entry into
+       ``u_up.g_quar.hold_q``, needs a register on the key in the RTL. ``sbuf``
+       has no layout. Its banks now map to four macros of 32 x 144 bits each,
+       in place of one of 32 x 576 bits that took 152,000 of its 183,000 um2.
+       Every reader selects from every bank and every bank from every writer,
+       576 bits wide. With the macros grouped by bit slice the global router
+       lacked tracks on about 100,000 edges at 30% utilization, and at 20% (a
+       die of 607 um) it stopped with 151,174 tracks over on 95,763 edges, with
+       setup met after the clock tree stage and hold missed by 843 ps at inputs
+       behind 870 ps of clock tree. The unit needs fewer wires between its
+       banks and ports before it can be routed. See doc/synthesis.rst (Layout).
    * - gate-level and start-from-X runs
      - ``make gate`` starts each routed netlist from X through reset. Those
        of the units laid out on the current RTL and constraints leave reset

@@ -709,30 +709,15 @@ over the replay banks' read data and its SECDED check to the output
 routing and was met by the repair after it. The tracker has no layout on the
 current RTL (below).
 
-The run below went through the flow and failed sign-off.
-
-======  =======  =======  ======  ======  ====  =====  ====  =====  ====  ========  =======  ======  ======  ===========  ====  ====  ======  ======
-run     RTL      cells    macros  area    util  setup  hold  setup  hold  recovery  removal  clears  router  equivalence  min   peak  layout  reset
-                                  um2           WC     WC    BC     BC                               faults                     GB            from X
-======  =======  =======  ======  ======  ====  =====  ====  =====  ====  ========  =======  ======  ======  ===========  ====  ====  ======  ======
-voq_up  5cabaef  361,984       4  48,040   26%    -69  43.6  1,016  26.6       858    126.5   3,072       0  proved       25.5   6.2  fail    pass
-======  =======  =======  ======  ======  ====  =====  ====  =====  ====  ========  =======  ======  ======  ===========  ====  ====  ======  ======
-
-``voq_up`` misses setup at the slow corner by 69 ps on the path from the
-input ``ing_voq_link_desc`` into the staged descriptor row
-``u_store.desc_row_p1``, which passes 53 hold buffers and 2 ns on the way.
-The tree builder spent 243 ps of skew on setup (latency 298 to 541 ps), so
-these registers sit 453 ps down the tree, and the hold repair gave their
-inputs the chains that the fast corner asked for. Every other check passed,
-and its four wide outputs ``voq_xb_*`` stay unknown after reset, as in the
-other queues.
-A second run (``edc7a4e``, started at 17:37) bounds the skew to 100 ps
-with ``CTS_ARGS`` in ``layout/runs/voq_up.mk``. Its tree came out at 385 to
-453 ps of latency with 67 ps of skew, it met setup after global routing
-with 96 ps to spare, and its router finished with no violation, but the
-run stopped at 17:55 when the shared disk was full and the routed layout
-could not be written (ODB-0172). It was started again at 18:01 with four
-threads and had not finished at 18:20.
+``voq_up`` passes with the clock skew bounded to 100 ps (``CTS_ARGS`` in
+``layout/runs/voq_up.mk``), in a run started again at 18:01 with four
+threads after a full shared disk had stopped the first try of that setting.
+Its first run on ``5cabaef``, without the bound, missed setup at the slow
+corner by 69 ps on the path from the input ``ing_voq_link_desc`` into
+``u_store.desc_row_p1``, through 53 hold buffers, because the tree builder
+had spent 243 ps of skew on setup and put those registers 453 ps down the
+tree. With the bound the tree has 385 to 453 ps of latency and 67 ps of
+skew.
 
 The runs below did not finish. Their cells are those of synthesis, the
 minutes run from the start of synthesis to the stop, and the memory is the
