@@ -601,7 +601,8 @@ was made on a copy of the commit in its row, which the runner recorded.
 that of ``94a38f0``. The units laid out on them have not changed since.
 ``5440dd9`` and ``5cabaef`` merge ``94a38f0`` and ``b244430`` with the
 changes of the layout, and their RTL differs from those commits only in
-the single-port RAM wrapper, which the shared buffer alone uses. The runs
+the single-port RAM wrapper, which the shared buffer alone uses.
+``edc7a4e`` adds layout settings to ``5cabaef``. The runs
 were made on 22 December 2026 from 15:22 UTC, two at a time with two
 threads each (``PNR_CORES=2``, ``SYNTH_THREADS=2``, ``EQ_THREADS=2``), on a
 machine whose load rose to about twice its eight cores. Each row comes from
@@ -627,6 +628,7 @@ ing_ds    5440dd9   69,645       0   9,027   38%    206  86.7    989  27.5     1
 ing_up    5cabaef  114,160       0  14,811   39%    257  87.6    939  28.0     1,197    101.5     505       0  proved        4.3   2.6  pass    pass
 voq_mgmt  5440dd9   92,962       4  12,833   25%    401  85.2  1,189  25.2       969     58.1   1,703       0  proved        3.4   2.4  pass    pass
 voq_ds    5440dd9  205,790       4  27,225   25%    217  74.0  1,119  27.8       655    108.3   2,287       0  proved       11.3   3.7  pass    pass
+voq_up    edc7a4e  350,705       4  46,908   25%     92  82.5  1,070  21.6       811    139.6   3,072       0  proved       12.8   6.7  pass    pass
 egr_mgmt  5cabaef   20,913       0   2,616   38%    965  85.7  1,451  28.2     1,607     62.0     281       0  proved        0.6   0.6  pass    pass
 egr_ds    5cabaef  112,736       0  13,958   40%    232  85.6  1,121  28.0       938     82.6   1,383       0  proved        3.4   2.0  pass    pass
 egr_up    5cabaef  158,212       0  19,280   43%     87  83.9  1,049  27.7       892     97.8   1,531       0  proved        4.4   2.6  pass    pass
@@ -680,6 +682,8 @@ ing_up    ``ing_cred_ret_cls``, ``ing_cred_ret_data``,
 voq_mgmt  ``voq_xb_ans_desc``, ``voq_xb_bc_desc``, ``voq_xb_bc_idx``,
           ``voq_xb_cand_dcred``
 voq_ds    ``voq_xb_ans_desc``, ``voq_xb_bc_desc``, ``voq_xb_bc_idx``,
+          ``voq_xb_cand_dcred``
+voq_up    ``voq_xb_ans_desc``, ``voq_xb_bc_desc``, ``voq_xb_bc_idx``,
           ``voq_xb_cand_dcred``
 egr_mgmt  ``egr_cfg_data``, ``egr_cfg_hdr``, ``egr_cred_give_cls``,
           ``egr_cred_give_data``, ``egr_err_hlog``,
