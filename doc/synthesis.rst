@@ -163,7 +163,7 @@ in ``169f550``), on a machine shared with other jobs. Areas are of standard
 cells alone. Depth counts the cells of the worst path, the launching
 flip-flop excluded. The time is the wall time of synthesis with its reports
 and the memory its peak resident size, both from the run record
-(``run.json``). The ``apb`` row was run again on commit ``4323d4f``, which
+(``run.json``). The ``apb`` row was run again on commit ``d0f05bb``, which
 constrains ``pclk`` at 2,500 ps, on the same RTL. The ``ort`` row was run
 again on commit ``6b0ab0d``, with the tracker's repairs, on a machine
 loaded about twice over. The later repairs moved the unit timing of the
@@ -391,7 +391,7 @@ redesign), but it misses 2,500 ps. After these two attempts the target is
 listed in doc/known_issues.rst with these figures and paths.
 
 The same RTL was synthesized again by ``make synth SYNTH_THREADS=2`` on
-commit ``3daa440``, which constrains ``pclk`` at 2,500 ps. It took 11 minutes
+commit ``204a06d``, which constrains ``pclk`` at 2,500 ps. It took 11 minutes
 32 seconds on a machine whose load was about twice its cores (727 s of CPU)
 and peaked at 5.3 GB of memory.
 
@@ -596,13 +596,12 @@ Current RTL and constraints
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 These runs lay out the RTL of ``b244430`` with the constraints above. Each
-was made on a copy of the commit in its row, which the runner recorded.
-``4fdf67a`` and ``0315f57`` hold the RTL of ``169f550``, and ``5440dd9``
-that of ``94a38f0``. The units laid out on them have not changed since.
-``5440dd9`` and ``5cabaef`` merge ``94a38f0`` and ``b244430`` with the
-changes of the layout, and their RTL differs from those commits only in
-the single-port RAM wrapper, which the shared buffer alone uses.
-``edc7a4e`` adds layout settings to ``5cabaef``. The runs
+was made on a copy of a tree that holds the RTL of the commit in its row.
+``ef3b21a`` and ``0315f57`` hold the RTL of ``169f550``. The units laid out
+on them and on ``94a38f0`` have not changed since. The trees of the runs on
+``94a38f0`` and ``b244430`` also held the single-port RAM wrapper of
+``2323456``, which the shared buffer alone uses. ``5083c30`` adds layout
+settings to ``b244430``. The runs
 were made on 22 December 2026 from 15:22 UTC, two at a time with two
 threads each (``PNR_CORES=2``, ``SYNTH_THREADS=2``, ``EQ_THREADS=2``), on a
 machine whose load rose to about twice its eight cores. Each row comes from
@@ -615,25 +614,25 @@ asynchronous clear pins that have both checks.
 run       RTL      cells    macros  area    util  setup  hold  setup  hold  recovery  removal  clears  router  equivalence  min   peak  layout  reset
                                     um2           WC     WC    BC     BC                               faults                     GB            from X
 ========  =======  =======  ======  ======  ====  =====  ====  =====  ====  ========  =======  ======  ======  ===========  ====  ====  ======  ======
-apb       5440dd9    1,052       0     135   67%  1,538  47.0  1,717  28.6     1,688     31.8      52       0  proved        0.0   0.4  pass    pass
+apb       94a38f0    1,052       0     135   67%  1,538  47.0  1,717  28.6     1,688     31.8      52       0  proved        0.0   0.4  pass    pass
 hp        0315f57    2,845       0     382   55%  1,248  50.3  1,587  28.4     1,606     48.3     445       0  proved        0.2   0.4  pass    pass
-fover     4fdf67a   34,833       8   6,524   43%    548  50.6    990  24.9     1,097     74.7     352       0  proved        1.3   0.7  pass    pass
-cont      4fdf67a    5,671       0     593   49%    686  54.5  1,152  29.1     1,621     52.4      70       0  proved        0.5   0.4  pass    pass
-xbar      4fdf67a   29,414       0   3,346   42%    183  59.4    799  28.1     1,663     39.4     147       0  proved        2.5   1.2  pass    pass
-err       5440dd9   26,647       0   3,262   48%    971  89.4  1,491  28.0     1,457     67.8   2,390       0  proved        0.5   0.6  pass    pass
+fover     ef3b21a   34,833       8   6,524   43%    548  50.6    990  24.9     1,097     74.7     352       0  proved        1.3   0.7  pass    pass
+cont      ef3b21a    5,671       0     593   49%    686  54.5  1,152  29.1     1,621     52.4      70       0  proved        0.5   0.4  pass    pass
+xbar      ef3b21a   29,414       0   3,346   42%    183  59.4    799  28.1     1,663     39.4     147       0  proved        2.5   1.2  pass    pass
+err       94a38f0   26,647       0   3,262   48%    971  89.4  1,491  28.0     1,457     67.8   2,390       0  proved        0.5   0.6  pass    pass
 cfg       0315f57   17,681       0   2,195   42%    854  59.7  1,134  27.0     1,385     38.6   1,711       0  proved        0.6   0.4  pass    pass
-credit    4fdf67a   36,303       0   4,555   39%    406  87.7  1,124  29.2     1,234     61.2   3,683       0  proved        1.2   1.0  pass    pass
-ing_mgmt  5440dd9   18,316       0   2,290   38%  1,189  84.7  1,289  27.3     1,674     67.5     148       0  proved        0.4   0.9  pass    pass
-ing_ds    5440dd9   69,645       0   9,027   38%    206  86.7    989  27.5     1,414     80.7     503       0  proved        2.5   1.7  pass    pass
-ing_up    5cabaef  114,160       0  14,811   39%    257  87.6    939  28.0     1,197    101.5     505       0  proved        4.3   2.6  pass    pass
-voq_mgmt  5440dd9   92,962       4  12,833   25%    401  85.2  1,189  25.2       969     58.1   1,703       0  proved        3.4   2.4  pass    pass
-voq_ds    5440dd9  205,790       4  27,225   25%    217  74.0  1,119  27.8       655    108.3   2,287       0  proved       11.3   3.7  pass    pass
-voq_up    edc7a4e  350,705       4  46,908   25%     92  82.5  1,070  21.6       811    139.6   3,072       0  proved       12.8   6.7  pass    pass
-egr_mgmt  5cabaef   20,913       0   2,616   38%    965  85.7  1,451  28.2     1,607     62.0     281       0  proved        0.6   0.6  pass    pass
-egr_ds    5cabaef  112,736       0  13,958   40%    232  85.6  1,121  28.0       938     82.6   1,383       0  proved        3.4   2.0  pass    pass
-egr_up    5cabaef  158,212       0  19,280   43%     87  83.9  1,049  27.7       892     97.8   1,531       0  proved        4.4   2.6  pass    pass
-dll_ds    5440dd9  102,442      21  21,694   36%     93  51.1    773  17.1     1,120     66.7   1,074       0  proved        4.8   2.8  pass    pass
-dll_up    5440dd9  237,365      41  45,396   37%     33  77.5    759  26.7       583     75.7   1,224       0  proved       20.5   5.5  pass    pass
+credit    ef3b21a   36,303       0   4,555   39%    406  87.7  1,124  29.2     1,234     61.2   3,683       0  proved        1.2   1.0  pass    pass
+ing_mgmt  94a38f0   18,316       0   2,290   38%  1,189  84.7  1,289  27.3     1,674     67.5     148       0  proved        0.4   0.9  pass    pass
+ing_ds    94a38f0   69,645       0   9,027   38%    206  86.7    989  27.5     1,414     80.7     503       0  proved        2.5   1.7  pass    pass
+ing_up    b244430  114,160       0  14,811   39%    257  87.6    939  28.0     1,197    101.5     505       0  proved        4.3   2.6  pass    pass
+voq_mgmt  94a38f0   92,962       4  12,833   25%    401  85.2  1,189  25.2       969     58.1   1,703       0  proved        3.4   2.4  pass    pass
+voq_ds    94a38f0  205,790       4  27,225   25%    217  74.0  1,119  27.8       655    108.3   2,287       0  proved       11.3   3.7  pass    pass
+voq_up    5083c30  350,705       4  46,908   25%     92  82.5  1,070  21.6       811    139.6   3,072       0  proved       12.8   6.7  pass    pass
+egr_mgmt  b244430   20,913       0   2,616   38%    965  85.7  1,451  28.2     1,607     62.0     281       0  proved        0.6   0.6  pass    pass
+egr_ds    b244430  112,736       0  13,958   40%    232  85.6  1,121  28.0       938     82.6   1,383       0  proved        3.4   2.0  pass    pass
+egr_up    b244430  158,212       0  19,280   43%     87  83.9  1,049  27.7       892     97.8   1,531       0  proved        4.4   2.6  pass    pass
+dll_ds    94a38f0  102,442      21  21,694   36%     93  51.1    773  17.1     1,120     66.7   1,074       0  proved        4.8   2.8  pass    pass
+dll_up    94a38f0  237,365      41  45,396   37%     33  77.5    759  26.7       583     75.7   1,224       0  proved       20.5   5.5  pass    pass
 ========  =======  =======  ======  ======  ====  =====  ====  =====  ====  ========  =======  ======  ======  ===========  ====  ====  ======  ======
 
 Every run routes without a router fault, meets setup, hold, recovery and
@@ -716,7 +715,7 @@ current RTL (below).
 ``voq_up`` passes with the clock skew bounded to 100 ps (``CTS_ARGS`` in
 ``layout/runs/voq_up.mk``), in a run started again at 18:01 with four
 threads after a full shared disk had stopped the first try of that setting.
-Its first run on ``5cabaef``, without the bound, missed setup at the slow
+Its first run on ``b244430``, without the bound, missed setup at the slow
 corner by 69 ps on the path from the input ``ing_voq_link_desc`` into
 ``u_store.desc_row_p1``, through 53 hold buffers, because the tree builder
 had spent 243 ps of skew on setup and put those registers 453 ps down the
@@ -733,10 +732,10 @@ run                       RTL      cells    macros  die    reached              
 ========================  =======  =======  ======  =====  ==============================  ===  ====
 ``ort``                   750cb09  704,338       6    586  clock tree stage, setup repair   14   7.9
                                                            at -683 ps
-``sbuf``, bank order      25004fa  238,896     128    496  clock tree stage, hold repair    36   5.3
-``sbuf``, slice order     d9ee982  238,896     128    496  global routing, 962,896 tracks   37   5.8
+``sbuf``, bank order      2323456  238,896     128    496  clock tree stage, hold repair    36   5.3
+``sbuf``, slice order     b2947ce  238,896     128    496  global routing, 962,896 tracks   37   5.8
                                                            over on 711,522 edges
-``sbuf``, at 20%          e1c8afd  238,896     128    607  global routing, 151,174 tracks   36   5.9
+``sbuf``, at 20%          ded2499  238,896     128    607  global routing, 151,174 tracks   36   5.9
                                                            over on 95,763 edges
 ========================  =======  =======  ======  =====  ==============================  ===  ====
 
@@ -772,16 +771,16 @@ into columns of at most 144 bits, so each bank is four macros of
 reader selects its cell from every bank, and every bank its write data from
 every writer, 576 bits wide, which makes the unit's wiring dense.
 
-With the macros in bank order (``25004fa``) global placement swelled at
+With the macros in bank order (``2323456``) global placement swelled at
 1.85 times the routing target with 20 m of wire, and setup missed by
 2,049 ps after detailed placement. That run was stopped at 16:41 in the
 clock tree stage to free its cores. With the macros grouped by bit slice
-(``MACRO_GRID_ORDER = column``, ``d9ee982``) the wire fell to 11 m and the
+(``MACRO_GRID_ORDER = column``, ``b2947ce``) the wire fell to 11 m and the
 estimate to 1.41 of the target. That run met setup after the clock tree
 stage with 7 ps to spare, but missed hold by 498 ps from the inputs
 ``voq_sb_free_cls`` into ``u_acct.used_q``, whose registers sat 700 ps down
 the clock tree, and the global router still lacked tracks on 100,819 edges
-after ten of its extra passes, when it was stopped at 17:05. A third run (``e1c8afd``, started at 17:06 with three threads) gives the
+after ten of its extra passes, when it was stopped at 17:05. A third run (``ded2499``, started at 17:06 with three threads) gives the
 unit 20% utilization, a placement density of 0.40 and 64 router passes, the
 settings of the ordering queues, on a die of 607 um. It met setup after the
 clock tree stage with 4 ps to spare and missed hold by 843 ps from the
