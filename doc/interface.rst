@@ -523,7 +523,7 @@ a late completion of a re-issued or written-off   dropped as an Unexpected Compl
 request, and a new request with its key           request with that key is held until the late
                                                   copy is answered or 20,000 to 30,000 cycles
                                                   after the last copy was sent
-a request toward the host, and a new request     the new request is sent and the older one is
+a request toward the host, and a new request      the new request is sent and the older one is
 with its requester ID and tag from a requester    no longer tracked, so completions with that ID
 that gave the older one up (after a reset, such   and tag go to the new request. While a
 as a hot reset whose completions were dropped     completion of the older one is being received,

@@ -698,8 +698,8 @@ test                                   drives and checks
                                        cycles after DL-down, most of them around the write-off; each
                                        requester gets one completion, SC or CA, and each AtomicOp ran
                                        once (DR-5)
-``failover_split_completions_in_       DS0 and DS1 read 1,024 and 512 bytes with their links stopped
-order``                                for 400 cycles; the host sends posted writes and the first parts
+``failover_split_``                    DS0 and DS1 read 1,024 and 512 bytes with their links stopped
+``completions_in_order``               for 400 cycles; the host sends posted writes and the first parts
                                        of each answer on UP0 in 64-byte completions, UP0 dies, and the
                                        re-issued reads are answered on UP1; each requester gets the
                                        parts in address order with the Byte Count still owed
