@@ -416,9 +416,12 @@ received on the survivor.
 A read whose last completion has passed the tracker is not re-issued. A
 completion passes the tracker when its last dword has arrived at the receive
 interface and, if it arrived on the survivor, every part of its read that the
-dead path received has left for the requester. A re-issue that the survivor's
-egress had already taken then still leaves, at the latest 32 cycles later,
-and its answer is dropped as stale.
+dead path received has left for the requester. A part that arrives on the
+survivor while a part of its read that the dead path received has not yet left
+for the requester may instead be dropped as stale, together with the later
+parts of that read on the survivor, and the read is then re-issued for their
+bytes. A re-issue that the survivor's egress had already taken then still
+leaves, at the latest 32 cycles later, and its answer is dropped as stale.
 
 Cut-through
 -----------
