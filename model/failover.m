@@ -6,9 +6,8 @@ const
   DEAD_SLOTS: 4;
   DOWNS: 1;
   RETURNS: 1;
-  -- 1 leaves out the peer read R1 and the tag reuse of R2, and R1b
-  -- completes in one part
-  SHORT: 0;
+  -- 0 the whole program, 1 the short one, 2 three writes ahead of F and R
+  PROGRAM: 0;
 
 type
   path_t: 0..1;
@@ -18,7 +17,7 @@ type
   lane_index_t: 0..LANE-1;
   host_index_t: 0..HOST_QUEUE-1;
   bytes_t: 0..2;
-  value_t: 0..2;
+  value_t: 0..3;
 
   kind_t: enum { WRITE, READ, ATOMIC, PEER_CPL };
 
@@ -77,6 +76,7 @@ var
   replay_fill: array [path_t] of 0..RB_SLOTS;
   dead: array [path_t] of array [dead_index_t] of rb_entry_t;
   dead_fill: array [path_t] of 0..DEAD_SLOTS;
+  last_link: array [path_t] of 0..DEAD_SLOTS;
   died: array [path_t] of boolean;
 
   -- sources
@@ -97,22 +97,41 @@ var
 
   -- failover engine
   step: step_t;
+  last_link_first: boolean;
   stranded: array [path_t] of boolean;
   current: path_t;
   target: path_t;
 
   -- host
   memory: value_t;
-  last_write: value_t;
+  landed: array [op_t] of boolean;
   atomic_runs: 0..1;
   host_queue: array [host_index_t] of cpl_t;
   host_fill: 0..HOST_QUEUE;
   reflect_pending: array [path_t] of 0..1;
 
--- program of DS0: W1 R1(peer) R1b(two parts) F W2 R2(reuses the F tag)
+-- programs of DS0
+--   0: W1 R1(peer) R1b(two parts) F W2 R2(reuses the F tag)
+--   1: W1 R1b F W2
+--   2: W1 W2 W3 F R
+
+function op_used(o: op_t): boolean;
+begin
+  if PROGRAM = 1 then return o != 1 & o != 5; end;
+  if PROGRAM = 2 then return o != 5; end;
+  return true;
+end;
 
 function op_kind(o: op_t): kind_t;
 begin
+  if PROGRAM = 2 then
+    switch o
+      case 0, 1, 2: return WRITE;
+      case 3: return ATOMIC;
+    else
+      return READ;
+    end;
+  end;
   switch o
     case 0, 4: return WRITE;
     case 3: return ATOMIC;
@@ -123,9 +142,10 @@ end;
 
 function op_tag(o: op_t): 0..2;
 begin
+  if PROGRAM = 2 & o = 4 then return 1; end;
   switch o
     case 1: return 0;
-    case 2, 6: return 1;
+    case 2: return 1;
   else
     return 2;
   end;
@@ -133,34 +153,41 @@ end;
 
 function op_parts(o: op_t): bytes_t;
 begin
-  if o = 2 & SHORT = 0 then return 2; end;
   if op_kind(o) = WRITE then return 0; end;
+  if o = 2 & PROGRAM = 0 then return 2; end;
   return 1;
 end;
 
 function op_value(o: op_t): value_t;
 begin
+  if PROGRAM = 2 then return o + 1; end;
   if o = 4 then return 2; end;
   return 1;
+end;
+
+function last_value(): value_t;
+begin
+  if PROGRAM = 2 then return 3; end;
+  return 2;
 end;
 
 -- value a read must see at least
 function op_floor(o: op_t): value_t;
 begin
+  if PROGRAM = 2 then return 3; end;
   if o >= 5 then return 2; end;
   return 1;
 end;
 
 function op_after(o: op_t): op_t;
 begin
-  if o = 5 then return 3; end;
-  if o = 6 then return 2; end;
+  if PROGRAM != 2 & o = 5 then return 3; end;
   return o;
 end;
 
 function op_reflected(o: op_t): boolean;
 begin
-  return o = 1;
+  return PROGRAM != 2 & o = 1;
 end;
 
 function other(p: path_t): path_t;
@@ -282,25 +309,20 @@ begin
   return false;
 end;
 
--- a write may land again after a later one only while a copy of the later
--- one is still on its way behind it
-function later_write_coming(o: op_t): boolean;
+-- a copy of the write is still on its way to the host
+function write_owed(w: op_t): boolean;
 begin
-  for w: op_t do
-    if op_kind(w) = WRITE & w > o then
-      if status[w] = QUEUED | status[w] = GRANTED then return true; end;
-      for p: path_t do
-        for i: rb_index_t do
-          if i < replay_fill[p] & replay[p][i].tlp.op = w & replay[p][i].tlp.kind = WRITE
-             & !replay[p][i].at_host then
-            return true;
-          end;
-        end;
-        for i: dead_index_t do
-          if i < dead_fill[p] & dead[p][i].tlp.op = w & dead[p][i].tlp.kind = WRITE then
-            return true;
-          end;
-        end;
+  if status[w] = QUEUED | status[w] = GRANTED then return true; end;
+  for p: path_t do
+    for i: rb_index_t do
+      if i < replay_fill[p] & replay[p][i].tlp.op = w & replay[p][i].tlp.kind = WRITE
+         & !replay[p][i].at_host then
+        return true;
+      end;
+    end;
+    for i: dead_index_t do
+      if i < dead_fill[p] & dead[p][i].tlp.op = w & dead[p][i].tlp.kind = WRITE then
+        return true;
       end;
     end;
   end;
@@ -362,6 +384,7 @@ begin
     replay_fill[p] := 0;
     undefine dead[p];
     dead_fill[p] := 0;
+    last_link[p] := 0;
     died[p] := false;
     undefine lane[p];
     lane_fill[p] := 0;
@@ -378,9 +401,10 @@ begin
     else
       status[o] := QUEUED;
     end;
-    if SHORT = 1 & (o = 1 | o = 5) then
+    if !op_used(o) then
       status[o] := DONE;
     end;
+    landed[o] := false;
     undefine entry[o];
     entry[o].state := FREE;
   end;
@@ -391,10 +415,10 @@ begin
     hold_nonposted[s] := false;
   end;
   step := IDLE;
+  last_link_first := false;
   undefine current;
   undefine target;
   memory := 0;
-  last_write := 0;
   atomic_runs := 0;
   undefine host_queue;
   host_fill := 0;
@@ -491,9 +515,7 @@ ruleset p: path_t do
     t := replay[p][i].tlp;
     switch t.kind
       case WRITE:
-        assert op_value(t.op) >= last_write | later_write_coming(t.op)
-          "posted write landed after a later write";
-        last_write := op_value(t.op);
+        landed[t.op] := true;
         memory := op_value(t.op);
         credit_posted[p] := 1;
       case ATOMIC:
@@ -659,6 +681,7 @@ ruleset p: path_t do
     link_up[p] & downs_left > 0 & (downs_left = DOWNS | step != IDLE)
   ==>
   var o: op_t;
+      split: boolean;
       kept: 0..DEAD_SLOTS;
       held: array [dead_index_t] of rb_entry_t;
       lane_kept: 0..LANE;
@@ -671,6 +694,7 @@ ruleset p: path_t do
     -- A path that came back still holding TLPs keeps them behind the
     -- unacknowledged TLPs of its replay buffer, which are older. The host
     -- has acknowledged nothing that is kept.
+    split := dead_fill[p] > 0;
     kept := replay_fill[p] + dead_fill[p];
     assert kept <= DEAD_SLOTS "held range overflow";
     held := dead[p];
@@ -685,6 +709,11 @@ ruleset p: path_t do
       end;
     end;
     dead_fill[p] := kept;
+    if split then
+      last_link[p] := replay_fill[p];
+    else
+      last_link[p] := 0;
+    end;
     undefine replay[p];
     replay_fill[p] := 0;
     credit_posted[p] := 0;
@@ -733,9 +762,13 @@ ruleset p: path_t do
     end;
 
     stranded[p] := true;
-    -- an interrupted transfer left the older TLPs in this buffer, so it
-    -- goes first and the rest of the earlier dead buffer follows
+    -- An interrupted transfer left the older TLPs in this buffer, so it
+    -- goes first and the rest of the earlier dead buffer follows. When the
+    -- other path's buffer was going first and this path still holds TLPs
+    -- from before its return, only the copies of its last link go first,
+    -- because the TLPs that the other path still holds lie between the two.
     if step = IDLE | target = p then
+      last_link_first := step != IDLE & current = other(p) & split & dead_fill[other(p)] > 0;
       current := p;
       step := DRAIN;
       target := other(p);
@@ -780,7 +813,8 @@ end;
 
 rule "step 4: transfer one tlp"
   step = TRANSFER & link_up[target] & !egress_busy[target]
-  & dead_fill[current] > 0 & replay_fill[target] < RB_SLOTS
+  & dead_fill[current] > 0 & !(last_link_first & last_link[current] = 0)
+  & replay_fill[target] < RB_SLOTS
   & (dead[current][0].tlp.kind != WRITE | credit_posted[target] > 0)
 ==>
 var t: tlp_t;
@@ -793,6 +827,9 @@ begin
   end;
   dead_fill[current] := dead_fill[current] - 1;
   undefine dead[current][dead_fill[current]];
+  if last_link[current] > 0 then
+    last_link[current] := last_link[current] - 1;
+  end;
   if t.kind = WRITE | t.kind = PEER_CPL then
     if t.kind = WRITE then
       credit_posted[target] := credit_posted[target] - 1;
@@ -804,10 +841,15 @@ end;
 -- Both held buffers are sent before any re-issue, so the other dead path's
 -- transfer follows at once and this path's re-issues wait for next_stranded.
 rule "step 4 done"
-  step = TRANSFER & link_up[target] & dead_fill[current] = 0
+  step = TRANSFER & link_up[target]
+  & (dead_fill[current] = 0 | (last_link_first & last_link[current] = 0))
 ==>
 begin
-  if stranded[other(current)] & dead_fill[other(current)] > 0 then
+  if last_link_first then
+    last_link_first := false;
+    current := other(current);
+    step := DRAIN;
+  elsif stranded[other(current)] & dead_fill[other(current)] > 0 then
     current := other(current);
     step := DRAIN;
   else
@@ -884,7 +926,40 @@ invariant "a written-off request is never an open read"
 invariant "final memory is the last write"
   (forall o: op_t do status[o] = DONE end & replay_fill[0] = 0 & replay_fill[1] = 0
    & dead_fill[0] = 0 & dead_fill[1] = 0)
-  -> memory = 2;
+  -> memory = last_value();
 
 liveness "every request completes and every entry is freed"
   forall o: op_t do status[o] = DONE & entry[o].state = FREE end;
+
+invariant "posted writes land first in their original order"
+  forall w: op_t do
+    forall o: op_t do
+      (op_kind(w) = WRITE & op_kind(o) = WRITE & o < w & landed[w]) -> landed[o]
+    end
+  end;
+
+invariant "a re-sent write lands before any later write"
+  forall w: op_t do
+    (op_kind(w) = WRITE & landed[w] & !write_owed(w)) -> memory >= op_value(w)
+  end;
+
+-- a cover that needs more DL-downs than the run allows counts as hit
+
+cover "a read re-issued"
+  exists e: op_t do op_kind(e) = READ & entry[e].state = OPEN & entry[e].extra end;
+
+cover "an AtomicOp written off"
+  exists e: op_t do entry[e].state = OPEN & entry[e].written_off end;
+
+cover "the survivor dies during a transfer"
+  DOWNS < 2 | (!link_up[0] & !link_up[1] & dead_fill[0] > 0 & dead_fill[1] > 0);
+
+cover "a path dies in its own run with copies ahead of its held TLPs"
+  DOWNS < 3
+  | (step != IDLE & !last_link_first & last_link[current] > 0
+     & dead_fill[current] > last_link[current] & dead_fill[other(current)] > 0);
+
+cover "a path dies taking the other path's TLPs with copies ahead of its held TLPs"
+  DOWNS < 3
+  | (step != IDLE & last_link_first & last_link[current] > 0
+     & dead_fill[current] > last_link[current] & dead_fill[other(current)] > 0);
