@@ -7,7 +7,8 @@ state models at the smallest size at which requests collide. ``make model``
 generates the verifiers in ``build/model``, compiles them with
 ``cc -O2 -mcx16`` and runs them with a limit of 300 s each. The target fails
 if a model reports an error, leaves a cover property unhit, or runs out of
-time. Deadlock detection runs in the ``stuck`` mode, and each model has a
+time, and also if the deliberate test fault described below is not reported.
+Deadlock detection runs in the ``stuck`` mode, and each model has a
 final rule that is enabled only when all work is finished, so a state with
 no enabled rule is a deadlock.
 
@@ -92,7 +93,8 @@ the host and the host reflects to DS1, a read R1b answered in two
 completions, an 8-byte FetchAdd F, a posted write W2 to the same address as
 W1, and a read R2 that reuses the tag of F once F has completed. DS1 answers
 each reflected read with a completion that travels upstream on its own bound
-path.
+path. Both slots start on UP0 and always move together, as in active/standby
+mode.
 
 Each rule is one step of one unit (a grant, a commit, a header lookup, a
 close, a tracker write, one step of the failover engine, one host action), and
@@ -117,7 +119,7 @@ the same port.
      - 2 (DS0 requests, DS1 completes)
      - 8
    * - replay buffer per path
-     - 2 TLPs
+     - 2 TLPs (3 in the third run)
      - 32 KiB
    * - host credits per path and class
      - 1 posted header, 1 non-posted header
@@ -129,10 +131,10 @@ the same port.
      - header lookup, open, tracker write
      - per the pipeline
    * - DL-down events
-     - 1, at any step (2 in the second run)
+     - 1, at any step (2 in the second run, 3 in the third)
      - any
    * - path returns
-     - 1, at any step (2 in the second run)
+     - 1, at any step (2 in the second and third runs)
      - any
    * - held TLPs per path
      - 4
@@ -141,44 +143,95 @@ the same port.
 The model checks that every non-posted request gets exactly one completion
 and that it is the completion of that request, that only an AtomicOp is
 written off, that a read returns at least the value of every earlier write of
-its requester, that an AtomicOp runs at most once, that a posted write lands
-after a later write of its requester only while a copy of the later write is
-still on its way behind it, that memory ends with the last write, and that
-from every state every request can complete and every tracker entry can be
-freed.
+its requester, that an AtomicOp runs at most once, that memory ends with the
+last write, and that from every state every request can complete and every
+tracker entry can be freed. The host checks the order of the posted writes
+of DS0 as the testbench does. The first copies of the writes must land in
+their original order, and a write must never land after a later write of
+which no copy is still on its way to the host. A replayed write can thus land
+again after a later write only while that later write is also being sent
+again behind it.
 
-``make model`` runs the model twice. The first run allows one DL-down and
-one return with the whole program. The second run (``failover_twice``, made
-from the same file with ``DOWNS``, ``RETURNS`` and ``SHORT`` changed) allows
-two DL-downs and two returns, so the survivor can die during a transfer and
-a path can come back and die again, on a short program: W1, R1b in one part,
-F and W2. The peer read and the tag reuse are left out of that run, because
-with them the state space did not finish within 300 s. A second DL-down is
-allowed only while a failover runs.
+``make model`` runs the model three times, each run made from the same file
+with ``RB_SLOTS``, ``DOWNS``, ``RETURNS`` and ``PROGRAM`` changed. A DL-down
+after the first is allowed only while a failover runs.
+
+.. list-table:: Runs
+   :header-rows: 1
+
+   * - run
+     - DL-downs
+     - returns
+     - replay buffer
+     - program of DS0
+   * - ``failover``
+     - 1
+     - 1
+     - 2 TLPs
+     - W1, R1, R1b, F, W2, R2
+   * - ``failover_twice``
+     - 2
+     - 2
+     - 2 TLPs
+     - W1, R1b in one part, F, W2
+   * - ``failover_thrice``
+     - 3
+     - 2
+     - 3 TLPs
+     - W1, W2, W3, F, R
+
+In the second run the survivor can die during a transfer, and a path can
+come back and die again. The peer read and the tag reuse are left out of it,
+because with them the state space did not finish within 300 s. The third run
+lets a path come back while both are down, take the transfer of the other
+path's older TLPs and die again before it ends, after which either path
+returns. Its three writes fill the replay buffer, so the path that dies again
+can hold copies of the other path's oldest writes ahead of its own held writes
+while the other path still holds the writes between them. W3 is a third
+write to the address of W1 and W2, and R is a read with its own tag that must
+return the value of W3.
+
+Five cover properties must be hit in every run: a re-issued read, a
+written-off AtomicOp, a survivor that dies during a transfer, a path that dies
+in its own run holding copies ahead of its held TLPs, and a path that dies
+while it takes the other path's TLPs, holding copies of them ahead of its own
+held TLPs. A cover that needs more DL-downs than a run allows counts as hit
+in that run.
+
+The run ``failover_fault`` is a deliberate test fault. ``make model``
+generates it from the file of the third run with one line changed, so that a
+path that dies again always sends its whole buffer first, and the run passes
+only if Rumur reports that a re-sent write landed after a later write.
 
 Every held TLP leaves the dead buffer on its own, oldest first, when its copy
 commits on the destination or when it is dropped as a non-posted request.
 A path that dies again keeps the unacknowledged TLPs of its replay buffer,
 followed by the held TLPs it had not yet sent, and the host has acknowledged
-none of them. A path that still holds TLPs comes up only while the other
-path does not also hold TLPs, which an invariant checks. When the survivor
-dies during a failover, both held buffers are sent before any read is
-re-issued or any request written off. When the source of the running
-failover comes back and dies again, the run starts again. A DL-down loses
-the completions on the link, but not the Completer Aborts that the write-off
-injected into the ingress, so no request is written off twice.
+none of them. The model notes how many of them came from its last link. A
+path that still holds TLPs comes up only while the other path does not also
+hold TLPs, which an invariant checks. When the survivor dies during a
+failover, both held buffers are sent before any read is re-issued or any
+request written off. When the source of the running failover comes back and
+dies again, the run starts again. A DL-down loses the completions on the
+link, but not the Completer Aborts that the write-off injected into the
+ingress, so no request is written off twice.
 
 The model leaves out partial TLPs and nullification, MGMT traffic, directed
-failover, the 512-cycle bound, the stale-completion handling of more than one
-tag at once, and link training. A path comes back in one step, so a resumed
-path that loses its link while training is modelled as a path that dies again
-after its return.
+failover, active/active mode, the 512-cycle bound, the stale-completion
+handling of more than one tag at once, and link training. A path comes back
+in one step, so a resumed path that loses its link while training is
+modelled as a path that dies again after its return. A path that comes back
+carries traffic only as the destination of a failover. One that comes back
+while its own failover runs on the other path therefore stands for the
+switch keeping it in DL_Inactive and resuming it if the other path dies. The
+model also lets a path that died again holding TLPs come back while the
+other path is down, which the switch never resumes.
 
 Results
 -------
 
-Measured by ``make model`` on the shared 8-core machine at a load average of
-about 7, while a synthesis run took two of the other cores.
+Measured by ``make model`` on the shared 8-core machine at a load average
+that rose from 9 to 30 during the run, from other work.
 
 .. list-table::
    :header-rows: 1
@@ -188,30 +241,42 @@ about 7, while a synthesis run took two of the other cores.
      - rules fired
      - run time
      - result
-   * - ACK/NAK replay
+   * - ACK/NAK replay (``acknak``)
      - 4,469,650
      - 30,635,379
-     - 51 s
+     - 82 s
      - no error, all three covers hit
-   * - failover handoff, one DL-down
-     - 2,294,979
-     - 11,403,481
-     - 99 s
-     - no error
-   * - failover handoff, two DL-downs
-     - 1,368,954
-     - 5,976,929
+   * - failover handoff, one DL-down (``failover``)
+     - 2,295,001
+     - 11,403,542
+     - 172 s
+     - no error, all five covers hit
+   * - failover handoff, two DL-downs (``failover_twice``)
+     - 1,369,615
+     - 5,979,041
+     - 118 s
+     - no error, all five covers hit
+   * - failover handoff, three DL-downs (``failover_thrice``)
+     - 626,911
+     - 2,657,917
      - 54 s
-     - no error
+     - no error, all five covers hit
+   * - deliberate test fault (``failover_fault``)
+     - 14,518
+     - 38,653
+     - 1 s
+     - order error reported, as required
 
 Most of the run time is the liveness proof, which runs on one thread, so a
 two-core machine takes about as long. At a load average of about 70 neither
-failover run finished its liveness proof within the 300 s limit, so the
-one-DL-down run is close to the limit on a busy machine. Before the restart
-of a run whose source dies again, the second run stopped at a deadlock after
-506,289 states (the case ``model_return_dies_during_write_off`` in
-``dv/tests/cases``, which no test runs, because only ``failover_*`` and
-``acknak_*`` cases have scenarios).
+the first nor the second failover run finished its liveness proof within the
+300 s limit, so the one-DL-down run is close to the limit on a busy machine.
+The test fault runs on several threads and stops at the first error, so the
+number of states it explores differs from run to run (up to about 21,000).
+Before the restart of a run whose source dies again, the second run stopped
+at a deadlock after 506,289 states (the case
+``model_return_dies_during_write_off`` in ``dv/tests/cases``, which no test
+runs, because only ``failover_*`` and ``acknak_*`` cases have scenarios).
 
 Design rules
 ------------
@@ -307,14 +372,28 @@ TLPs held whose copies had been sent.
 Path lost again after its return
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-A path that came back with held TLPs and dies again before its own transfer
-ends keeps every TLP that the host has not acknowledged, in the original
+A path that came back with held TLPs and dies again before all of them have
+been sent keeps every TLP that the host has not acknowledged, in the original
 order: the unacknowledged TLPs of its new link, then the held TLPs it had not
 yet sent. It sends none that the host has acknowledged. When that path was
 the source of the running failover, the run starts again. The Completer
 Aborts of its write-off that are still in its ingress were injected there
 and are not lost with the link, so each request is written off once and its
 Completer Abort still answers it.
+
+The next run sends the TLPs of such a path and those of the other path in
+the original order, which depends on whose buffer was going first when the
+path died again. When the other path's buffer was going first, the copies on
+the new link are copies of the other path's oldest TLPs, and the held TLPs of
+the path that died again are younger than every TLP the other path still
+holds. The next run then sends the copies of the new link first, then the
+TLPs that the other path holds, and then the held TLPs of the path that died
+again. This also applies when the new link holds no copy, because the path
+died before it sent the first one or after the host acknowledged all of them.
+When the path's own buffer was going first, its whole buffer still goes first,
+because every TLP of the other path is younger. Sending the whole buffer first
+in both cases, and sending the three groups in both cases, each let a held
+write reach the host after an older re-sent write.
 
 A path that still holds TLPs does not come up while the other path is up and
 also holds TLPs. It stays down, and its TLPs are failed over onto the other
