@@ -1,7 +1,8 @@
 from collections import defaultdict
 
 from model.switch import CreditCheck, logical
-from model.tlp import CLS_CPL, CLS_NP, CLS_P, CPL_SC, Tlp
+from model.tlp import CLS_CPL, CLS_NP, CLS_P, CPL_SC, Tlp, bdf_text
+from model.trace import read_trace
 
 SEQ_MOD = 4096
 
@@ -183,3 +184,175 @@ class Invariants:
         for (port, rid, tag), state in self.outstanding.items():
             if not state["done"]:
                 self.error(cycle, port, f"request tag {tag} of {rid:04x} got no completion")
+
+
+LATE_ACK_CYCLES = 64
+UP_PORTS = ("UP0", "UP1")
+HOST_BUS = 0
+ORDER_ERRORS_SHOWN = 3
+
+
+class HostOrder:
+    """Posted writes and completions of the slots as the host sees them,
+    from the port trace. Each requester's posted writes are numbered in the
+    order the switch received them. A write may reach the host more than
+    once after a failover, but its first copies and its last copies must
+    each arrive in that order, so no write reaches the host while an
+    earlier write of its requester is still to be delivered (a write with
+    Relaxed Ordering set may pass). Every write leaves the switch, every
+    completion for the host reaches it, and a copy follows another only
+    when the link of the earlier copy went down with it unacknowledged, or
+    acknowledged at most 64 cycles before the DL-down."""
+
+    def __init__(self):
+        self.errors = []
+        self.instances = []
+        self.by_body = defaultdict(list)
+        self.writes = defaultdict(list)
+        self.next_seq = {}
+        self.unacked = {port: [] for port in UP_PORTS}
+        self.recent = {port: [] for port in UP_PORTS}
+        self.arrival = 0
+
+    def event(self, item):
+        kind = item["ev"]
+        port = item.get("port")
+        if kind == "reset":
+            self.__init__()
+        elif kind == "link":
+            self.next_seq.pop((port, "rx"), None)
+            self.next_seq.pop((port, "tx"), None)
+            if port in UP_PORTS and not item["up"]:
+                self._link_down(port, item["cycle"])
+        elif kind == "ack" and port in UP_PORTS:
+            self._ack(port, item["cycle"], item["seq"])
+        elif kind == "tlp" and item.get("status", "good") == "good" and self._new(item):
+            body = bytes.fromhex(item["tlp"])
+            tlp = Tlp(body)
+            posted = tlp.is_mem_write
+            upward = tlp.is_completion and tlp.requester_id >> 8 == HOST_BUS
+            if not (posted or upward):
+                return
+            if port.startswith("DS") and item["dir"] == "rx":
+                self._received(item["cycle"], port, tlp, posted)
+            elif item["dir"] == "tx":
+                self._sent(item["cycle"], port, item.get("seq"), body)
+
+    def _new(self, item):
+        seq = item.get("seq")
+        if seq is None:
+            return True
+        key = (item["port"], item["dir"])
+        expected = self.next_seq.get(key, 0)
+        if seq != expected:
+            return False
+        self.next_seq[key] = (seq + 1) % SEQ_MOD
+        return True
+
+    def _received(self, cycle, port, tlp, posted):
+        instance = {"tlp": tlp, "port": port, "cycle": cycle, "arrivals": [], "left": False}
+        self.instances.append(instance)
+        self.by_body[tlp.raw].append(instance)
+        if posted:
+            self.writes[tlp.requester_id].append(instance)
+
+    def _sent(self, cycle, port, seq, body):
+        instances = self.by_body.get(body)
+        if not instances:
+            return
+        # a repeated body belongs to the newest instance received so far
+        instance = instances[-1]
+        instance["left"] = True
+        if port not in UP_PORTS:
+            return
+        self.arrival += 1
+        copy = {"cycle": cycle, "port": port, "seq": seq, "order": self.arrival, "acked": None, "down": None}
+        instance["arrivals"].append(copy)
+        self.unacked[port].append(copy)
+
+    def _ack(self, port, cycle, seq):
+        unacked = self.unacked[port]
+        recent = self.recent[port]
+        while unacked and (seq - unacked[0]["seq"]) % SEQ_MOD < SEQ_MOD // 2:
+            copy = unacked.pop(0)
+            copy["acked"] = cycle
+            recent.append(copy)
+        # only an ACK close to the DL-down lets its TLP be sent again
+        while recent and cycle - recent[0]["acked"] > LATE_ACK_CYCLES:
+            recent.pop(0)
+
+    def _link_down(self, port, cycle):
+        for copy in self.unacked[port] + self.recent[port]:
+            copy["down"] = cycle
+        self.unacked[port] = []
+        self.recent[port] = []
+
+    def finish(self):
+        for instance in self.instances:
+            self._delivery(instance)
+        for requester, writes in self.writes.items():
+            self._order(requester, writes)
+        return self.errors
+
+    def _delivery(self, instance):
+        tlp = instance["tlp"]
+        arrivals = instance["arrivals"]
+        described = f"{tlp.describe()} received on {instance['port']} in cycle {instance['cycle']}"
+        if not instance["left"]:
+            self.errors.append(f"{described} never left the switch")
+            return
+        if tlp.is_completion and not arrivals:
+            self.errors.append(f"{described} never reached the host")
+            return
+        for copy, again in zip(arrivals, arrivals[1:]):
+            owed = copy["down"] is not None and (copy["acked"] is None
+                                                 or copy["down"] - copy["acked"] <= LATE_ACK_CYCLES)
+            if owed:
+                continue
+            if copy["acked"] is None:
+                why = "on a link that stayed up"
+            else:
+                why = f"acknowledged in cycle {copy['acked']}"
+            self.errors.append(f"cycle {again['cycle']} {again['port']}: {described} reached the host again, "
+                               f"its copy of cycle {copy['cycle']} on {copy['port']} {why}")
+
+    def _order(self, requester, writes):
+        # the latest first and last copies of the earlier writes, and the
+        # write that holds each
+        first_max = last_max = None
+        found = 0
+        for instance in writes:
+            arrivals = instance["arrivals"]
+            if not arrivals:
+                continue
+            first, last = arrivals[0], arrivals[-1]
+            if not instance["tlp"].ro:
+                for name, copy, earlier in (("first", first, first_max), ("last", last, last_max)):
+                    if earlier is None or earlier[0]["order"] < copy["order"]:
+                        continue
+                    older = earlier[1]
+                    found += 1
+                    if found > ORDER_ERRORS_SHOWN:
+                        break
+                    self.errors.append(
+                        f"cycle {copy['cycle']} {copy['port']}: {instance['tlp'].describe()}, received on "
+                        f"{instance['port']} in cycle {instance['cycle']}, "
+                        f"reached the host while the earlier {older['tlp'].describe()}, received in cycle "
+                        f"{older['cycle']}, was still to be delivered ({name} copy in cycle "
+                        f"{earlier[0]['cycle']} on {earlier[0]['port']})")
+                    break
+            if first_max is None or first["order"] > first_max[0]["order"]:
+                first_max = (first, instance)
+            if last_max is None or last["order"] > last_max[0]["order"]:
+                last_max = (last, instance)
+        if found > ORDER_ERRORS_SHOWN:
+            self.errors.append(f"{bdf_text(requester)}: {found - ORDER_ERRORS_SHOWN} more posted writes reached "
+                               f"the host ahead of an earlier write still to be delivered")
+
+
+def host_order_problems(path):
+    """The host's view of posted order and delivery over a whole trace."""
+    checker = HostOrder()
+    for item in read_trace(path):
+        checker.event(item)
+    return checker.finish()
