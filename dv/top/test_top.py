@@ -20,7 +20,8 @@ FULL_PARAMETERS = {"NUM_SLOTS": 8, "SB_CELLS_PER_BANK": 128, "PERST_CYCLES": 512
 FULL_TESTS = ["main_path", "idle_latency", "mixed_dma", "upstream_busy_mix", "failover_acceptance_seed1",
               "slot_error_message_ahead_of_posted", "failover_reads_moved_twice_up0_returns",
               "failover_reads_moved_twice_up1_returns", "failover_survivor_dies_sweep",
-              "failover_survivor_dies_holding_copies"]
+              "failover_survivor_dies_holding_copies", "failover_returned_dies_in_copies_seed1",
+              "failover_returned_dies_in_copies_seed2", "failover_returned_dies_in_copies_seed3"]
 # tests repeated on further seeds with CS_LONG=1
 LONG_SEEDS = [1, 2, 3, 4]
 LONG_REPEATS = ["mixed_dma", "failover_under_dma"]
@@ -90,6 +91,10 @@ LONG_ONLY_FURTHER = {
     "failover_reads_moved_twice_up0_returns",
     # over three minutes on the four-slot build
     "failover_survivor_dies_sweep",
+    # the full build runs these; the four-slot build has the variants of
+    # top_failover_return_dies.py
+    "failover_returned_dies_in_copies_seed1", "failover_returned_dies_in_copies_seed2",
+    "failover_returned_dies_in_copies_seed3",
 }
 # on Verilator the full build's simulator takes about 26 minutes of one core
 # to build, more than CI can spend on two cores, so there it is built and
