@@ -206,6 +206,17 @@ one Transaction ID per host link   a non-posted request that reaches the
                                    are forgotten at its DL-down
 =================================  =========================================
 
+``HostOrder`` checks the host's view of posted order over the trace of a run,
+in the tests that call it. Each requester's posted writes are numbered in the
+order the switch received them. A write may reach the host more than once
+after a failover, but the first copies of the writes and their last copies
+must each arrive in that order, so a write that reaches the host while an
+earlier write of its requester is still to be sent again is an error (a write
+with Relaxed Ordering set may pass). Every received write must leave the
+switch and every completion for the host must reach it. A copy may follow
+another only if the link of the earlier copy went down with it
+unacknowledged, or acknowledged at most 64 cycles before the DL-down.
+
 Trace format
 ------------
 
@@ -801,6 +812,44 @@ because the four-slot build ends UP0's run before UP1 dies 280 cycles later.
 The long regression also runs the UP1 return, the held-write rounds and the
 sweep on the full build.
 
+A path that came back while both were down and goes down again while it
+sends held TLPs (``top_failover_return_dies``). Every slot runs host DMA,
+peer traffic and AtomicOps, the host reads the slots' BARs, and the host
+acknowledges up to 100 cycles after a TLP. A path goes down holding at least
+eight unacknowledged posted requests or completions, and the other path goes
+down once four of the first path's copies have left on it. After 800 cycles
+one path returns and goes down again as soon as it has sent one or two of the
+held TLPs of the named path. The next path returns 800 cycles later, and both
+are up 800 cycles after that. Each test is judged by the model, the
+invariants, the trace checks of the sweeps (owed TLPs sent again in order,
+one Transaction ID per host link, every slot request completed once) and
+``HostOrder``. A round whose second DL-down of the returned path came after
+the last TLP of the named set had left fails as not reaching its case, and a
+path that does not reach DL_Active within 4,000 cycles of its link coming up
+is an error:
+
+=====================================================  ==============================================
+test                                                   first down, returned path, goes down again
+                                                       during, next to return
+=====================================================  ==============================================
+``failover_returned_dies_in_copies_seed1`` to          UP0 (active/standby); UP0; UP1's copies, after
+``seed3`` (full build)                                 the first; UP1
+``failover_returned_dies_in_copies_up0_first``         UP0; UP0; UP1's copies, after the second; UP1
+``failover_returned_dies_in_copies_up1_first``         UP1 (UP1 active); UP1; UP0's copies; UP0
+``failover_returned_dies_in_copies_same_returns``      UP0; UP0; UP1's copies; UP0 again
+``failover_returned_dies_in_own_held``                 UP0; UP0; its own held TLPs after every copy
+                                                       of UP1; UP1
+``failover_returned_dies_in_own_held_same_returns``    the same with UP0 returning again
+``failover_survivor_returns_dies_in_own_copies``       UP0; UP1; its own copies; UP0
+``failover_survivor_returns_dies_in_first_held``       UP0; UP1; UP0's TLPs not yet copied; UP1
+                                                       again
+``failover_returned_dies_in_copies_active_active``     active/active, two rounds, UP0 and then UP1
+                                                       first; that path; the other's held TLPs; the
+                                                       other
+``failover_returned_dies_in_own_held_active_active``   active/active, UP1; UP1; its own held TLPs;
+                                                       UP0
+=====================================================  ==============================================
+
 ``top_tests`` holds the earlier tests, including the failover, containment and
 performance tests:
 
@@ -1349,7 +1398,7 @@ Tests in CI
 The test stage of that run held about 250 minutes of worker time: 16 and 26
 minutes for the two switch builds, 36 for the unit tests, 10 for the
 harness and reference switch runs and 164 for the top-level tests. To bring
-it to about 120, CI runs 81 top-level tests and the ten failover case files
+it to about 120, CI runs 90 top-level tests and the ten failover case files
 on the four-slot build. On the team simulator it also runs ``main_path``,
 ``failover_acceptance_seed1``, ``slot_error_message_ahead_of_posted`` and
 ``failover_reads_moved_twice_up0_returns`` on the full build. The four-slot
@@ -1377,7 +1426,8 @@ failover                       ``failover_reads_outstanding``,
                                ``failover_sweep_late_standby``,
                                ``failover_sweep_active_active``,
                                ``failover_sweep_slot_stall``,
-                               ``failover_sweep_reflected``
+                               ``failover_sweep_reflected``, the nine four-slot tests
+                               of ``top_failover_return_dies``
 containment and hot swap       ``containment_link_loss``, ``containment_malformed``,
                                ``containment_poisoned``, ``containment_uncorrectable``,
                                ``containment_software_link_down``,

@@ -22,7 +22,12 @@ ANCHOR_LIMIT = 3000
 BOTH_DOWN_CYCLES = 800
 RETURN_GAP = 800
 SETTLE_CYCLES = 2500
+# the returned path reached DL_Active 25 cycles after its link came up, so
+# a path that has not done so after 4,000 cycles is taken to be stuck
+TRAINING_LIMIT = 4000
 HOST_READ_SIZES = (4, 16, 64, 256)
+# reads start on 256-byte boundaries, so none crosses a 4-KB boundary
+HOST_READ_ALIGN = 256
 HOST_READ_TIMEOUT_NS = 30000
 
 # one round: the path that goes down first, which path returns first
@@ -51,7 +56,8 @@ async def host_reads(env, stop):
         size = env.rng.choice(HOST_READ_SIZES)
         request = CocoTlp()
         request.fmt_type = TlpType.MEM_READ_64
-        request.set_addr_be(bar_address(env, slot) + (env.rng.randrange(0, 0x4000) & ~3), size)
+        offset = env.rng.randrange(0, 0x4000 // HOST_READ_ALIGN) * HOST_READ_ALIGN
+        request.set_addr_be(bar_address(env, slot) + offset, size)
         request.requester_id = PcieId(0, 0, 0)
         await env.rc.perform_nonposted_operation(request, HOST_READ_TIMEOUT_NS, "ns")
         await env.cycles(env.rng.randrange(20, 200))
@@ -82,7 +88,7 @@ async def wait_count(env, anchor, count):
     return False
 
 
-async def run_round(env, number, plan, notes):
+async def run_round(env, number, plan, notes, results):
     first = plan.first
     survivor = other(first)
     await env.cycles(env.rng.randrange(300, 600))
@@ -126,7 +132,12 @@ async def run_round(env, number, plan, notes):
     await env.cycles(RETURN_GAP)
     following = other(returning) if plan.next_up == "other" else returning
     env.revive(following)
-    await env.links_active([following], limit=20000)
+    revived = env.cycle
+    try:
+        await env.links_active([following], limit=TRAINING_LIMIT)
+    except AssertionError:
+        results.append(f"cycle {revived} {following}: link up again while {other(following)} was down, and no "
+                       f"DL_Active within {TRAINING_LIMIT} cycles")
     await env.cycles(RETURN_GAP)
     for port in UP_PORTS:
         env.revive(port)
@@ -153,7 +164,7 @@ async def returned_path_dies(dut, name, rounds, active_active=False, active_path
     notes = []
     reached = []
     for number, plan in enumerate(rounds, 1):
-        reached.append(await run_round(env, number, plan, notes))
+        reached.append(await run_round(env, number, plan, notes, results))
     await end_traffic(env, tasks, stop, results)
     regions.report()
     problems = env.finish()
@@ -182,3 +193,73 @@ async def failover_returned_dies_in_copies_seed2(dut):
 @cocotb.test(skip=REFERENCE)
 async def failover_returned_dies_in_copies_seed3(dut):
     await returned_path_dies(dut, "failover_returned_dies_in_copies_seed3", [Round()], seed=3)
+
+
+@cocotb.test(skip=REFERENCE)
+async def failover_returned_dies_in_copies_up0_first(dut):
+    """Active/standby on UP0. UP0 returns first and goes down again after
+    two of the copies that UP1 holds; UP1 returns next."""
+    await returned_path_dies(dut, "failover_returned_dies_in_copies_up0_first", [Round(sent=2)])
+
+
+@cocotb.test(skip=REFERENCE)
+async def failover_returned_dies_in_copies_up1_first(dut):
+    """Active/standby on UP1, so UP1 goes down first, returns first and goes
+    down again after one of UP0's copies; UP0 returns next."""
+    await returned_path_dies(dut, "failover_returned_dies_in_copies_up1_first", [Round(first="UP1")], active_path=1)
+
+
+@cocotb.test(skip=REFERENCE)
+async def failover_returned_dies_in_copies_same_returns(dut):
+    """UP0 returns first and goes down again after one of UP1's copies, and
+    UP0 returns again while UP1 is still down."""
+    await returned_path_dies(dut, "failover_returned_dies_in_copies_same_returns", [Round(next_up="same")])
+
+
+@cocotb.test(skip=REFERENCE)
+async def failover_returned_dies_in_own_held(dut):
+    """UP0 returns first, sends every copy that UP1 holds and goes down
+    again after one of its own held TLPs; UP1 returns next."""
+    await returned_path_dies(dut, "failover_returned_dies_in_own_held", [Round(dies_in="own")])
+
+
+@cocotb.test(skip=REFERENCE)
+async def failover_returned_dies_in_own_held_same_returns(dut):
+    """As above, and UP0 returns again while UP1 is still down."""
+    await returned_path_dies(dut, "failover_returned_dies_in_own_held_same_returns",
+                             [Round(dies_in="own", next_up="same")])
+
+
+@cocotb.test(skip=REFERENCE)
+async def failover_survivor_returns_dies_in_own_copies(dut):
+    """UP1, which holds the copies, returns first and goes down again after
+    one of them; UP0 returns next."""
+    await returned_path_dies(dut, "failover_survivor_returns_dies_in_own_copies",
+                             [Round(returns="survivor", dies_in="own")])
+
+
+@cocotb.test(skip=REFERENCE)
+async def failover_survivor_returns_dies_in_first_held(dut):
+    """UP1 returns first, sends its copies and goes down again after one of
+    the TLPs that UP0 still holds; UP1 returns again while UP0 is still
+    down."""
+    await returned_path_dies(dut, "failover_survivor_returns_dies_in_first_held",
+                             [Round(returns="survivor", dies_in="other", next_up="same")])
+
+
+@cocotb.test(skip=REFERENCE)
+async def failover_returned_dies_in_copies_active_active(dut):
+    """Active/active with slots 1 and 3 on UP1, so the survivor holds TLPs
+    of its own beside the copies. UP0 goes down first in the first round
+    and UP1 in the second; the path that went down first returns, goes
+    down again during the other's held TLPs, and the other returns next."""
+    rounds = [Round(first="UP0"), Round(first="UP1", sent=2)]
+    await returned_path_dies(dut, "failover_returned_dies_in_copies_active_active", rounds, active_active=True)
+
+
+@cocotb.test(skip=REFERENCE)
+async def failover_returned_dies_in_own_held_active_active(dut):
+    """Active/active as above with UP1 going down first. UP1 returns, goes
+    down again during its own held TLPs, and UP0 returns next."""
+    await returned_path_dies(dut, "failover_returned_dies_in_own_held_active_active",
+                             [Round(first="UP1", dies_in="own")], active_active=True)
