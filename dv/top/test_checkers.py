@@ -1,6 +1,6 @@
 from model.builder import HOST, HOST_MEMORY, slot_id, slot_window
 from model.tlp import ATTR_RO, make_completion, make_mem_read, make_mem_write
-from top.checkers import Invariants
+from top.checkers import HostOrder, Invariants
 
 
 def write(slot, fill, attr=0):
@@ -85,3 +85,57 @@ def test_transaction_id_once_per_live_upstream_link():
     assert moved.errors == []
     moved.tlp(6, "UP1", "tx", read.raw, seq=1)
     assert len(moved.errors) == 1
+
+
+def host_view(events):
+    check = HostOrder()
+    for cycle, kind, port, *rest in events:
+        if kind == "tlp":
+            direction, tlp, seq = rest
+            item = {"ev": "tlp", "cycle": cycle, "port": port, "dir": direction, "tlp": tlp.raw.hex()}
+            if seq is not None:
+                item["seq"] = seq
+        elif kind == "ack":
+            item = {"ev": "ack", "cycle": cycle, "port": port, "seq": rest[0], "kind": "ack"}
+        else:
+            item = {"ev": "link", "cycle": cycle, "port": port, "up": rest[0]}
+        check.event(item)
+    return check.finish()
+
+
+def test_host_order_replay_sends_older_writes_first():
+    first, second, third = write(0, 1), write(0, 2), write(0, 3)
+    received = [(1, "tlp", "DS0", "rx", tlp, None) for tlp in (first, second, third)]
+    sent = [(2, "tlp", "UP0", "tx", first, 0), (3, "tlp", "UP0", "tx", second, 1), (4, "link", "UP0", False)]
+    replayed = [(5, "tlp", "UP1", "tx", first, 0), (6, "tlp", "UP1", "tx", second, 1),
+                (7, "tlp", "UP1", "tx", third, 2)]
+    assert host_view(received + sent + replayed) == []
+    passed = [(5, "tlp", "UP1", "tx", first, 0), (6, "tlp", "UP1", "tx", third, 1),
+              (7, "tlp", "UP1", "tx", second, 2)]
+    errors = host_view(received + sent + passed)
+    assert len(errors) == 1 and "still to be delivered" in errors[0] and errors[0].startswith("cycle 6 UP1")
+    relaxed = write(0, 3, attr=ATTR_RO)
+    received[2] = (1, "tlp", "DS0", "rx", relaxed, None)
+    passed[1] = (6, "tlp", "UP1", "tx", relaxed, 1)
+    assert host_view(received + sent + passed) == []
+
+
+def test_host_order_copy_after_acknowledgement():
+    first = write(0, 1)
+    events = [(1, "tlp", "DS0", "rx", first, None), (2, "tlp", "UP0", "tx", first, 0)]
+    late = events + [(150, "ack", "UP0", 0), (200, "link", "UP0", False), (210, "tlp", "UP1", "tx", first, 0)]
+    assert host_view(late) == []
+    early = events + [(100, "ack", "UP0", 0), (200, "link", "UP0", False), (210, "tlp", "UP1", "tx", first, 0)]
+    errors = host_view(early)
+    assert len(errors) == 1 and "acknowledged in cycle 100" in errors[0]
+    live = events + [(210, "tlp", "UP1", "tx", first, 0)]
+    assert "stayed up" in host_view(live)[0]
+
+
+def test_host_order_every_write_and_completion_delivered():
+    lost = host_view([(1, "tlp", "DS0", "rx", write(0, 1), None)])
+    assert len(lost) == 1 and "never left the switch" in lost[0]
+    read = make_mem_read(slot_window(0), 4, HOST, 1)
+    answer = make_completion(read, slot_id(0), payload=bytes(16))
+    missing = host_view([(1, "tlp", "DS0", "rx", answer, None), (2, "tlp", "DS1", "tx", answer, 0)])
+    assert len(missing) == 1 and "never reached the host" in missing[0]
