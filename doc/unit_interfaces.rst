@@ -718,7 +718,7 @@ dll_fo_rd_bad    1      with ``eop``: discard this copy
 dll_fo_rd_lost   1      with ``eop`` and ``bad``: the header of this TLP was
                         damaged, it is not read again
 fo_dll_rd_ready  1      the beat is taken
-dll_fo_rd_done   1      pulse: the newest held TLP has been read
+dll_fo_rd_done   1      pulse: the last TLP of the read has been read
 fo_dll_purge     1      pulse: discard the held TLPs
 fo_dll_resume    1      pulse: release the port and keep the held TLPs
 fo_dll_free      1      pulse: free the oldest held TLP, in read order

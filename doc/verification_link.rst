@@ -248,10 +248,12 @@ link must come up and carry traffic again.
 
 ``failover_split_held`` resumes such a port, reads its held TLPs, sends
 copies of the older half with a free for each commit, and takes the link down
-once the host has acknowledged some copies but not all. The next read must
-return the copies not acknowledged and then the held TLPs not copied, with
-``dll_fo_split`` high. Once those copies are freed, ``dll_fo_split`` must be
-low and a read must return only the held TLPs not copied.
+once the host has acknowledged some copies and at least three copies
+behind them are not. The next read must return only the copies not
+acknowledged, with ``dll_fo_split`` high. After one free a read must return
+the copies left and ``dll_fo_split`` must stay high. Once those copies are
+freed, ``dll_fo_split`` must be low and a read must return only the held
+TLPs not copied.
 
 Decisions
 ---------

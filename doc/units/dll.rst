@@ -98,8 +98,8 @@ dll_fo_rd_bad       out   1       with ``eop``: discard this copy, it is read
 dll_fo_rd_lost      out   1       with ``eop`` and ``bad``: the header of this
                                   TLP was damaged, it is not read again
 fo_dll_rd_ready     in    1       the failover engine takes the beat
-dll_fo_rd_done      out   1       pulse: the newest held TLP has been read,
-                                  or none was held
+dll_fo_rd_done      out   1       pulse: the last TLP of the read has been
+                                  read, or none was held
 fo_dll_purge        in    1       pulse: discard the held TLPs and release
                                   the port
 fo_dll_resume       in    1       pulse: release the port and keep the held
@@ -465,11 +465,14 @@ held TLP being read are dropped by the partner and sent again by the replay.
 
 A port that goes down again while it still holds TLPs of an earlier link
 (split, ``dll_fo_split``) keeps the unacknowledged TLPs of its last link
-apart, because they are copies of held TLPs older than the rest. Frees that
+apart, because they are copies of TLPs older than the held range. Frees that
 arrive before the next read still go to the held range. A read of a split
-port reads the last link's TLPs first, from the acknowledged pointer, then
-the held range, and frees in the same order. A split port whose held range
-empties holds only its last link's TLPs, which then become its held range.
+port covers only the last link's TLPs, from the acknowledged pointer, and
+frees after its start take them first. Once they are all freed the port is
+no longer split, and the next read covers the held range. A read that starts
+before then covers the last link's TLPs not yet freed. A split port whose
+held range empties holds only its last link's TLPs, which then become its
+held range.
 A split port must not be resumed, because the new link's numbering would
 lose the last link's range. Acknowledged TLPs of the last link are neither
 read nor kept.

@@ -168,7 +168,7 @@ module cs_dll_rply #(
 
   // A port that dies again while it still holds TLPs of an earlier link
   // keeps its new link's unacknowledged TLPs apart, ahead of the held range,
-  // because they are copies of older held TLPs.
+  // because they are copies of TLPs older than the held range.
   reg                      rp_split_q;
   reg                      rp_split_rd_q;
 
@@ -349,7 +349,6 @@ module cs_dll_rply #(
   reg cur_poison_q;
   reg [PTR_W-1:0] cur_next_start_q;
   reg rd_fo_req_q;
-  reg rd_seg2_q;
   reg rd_fo_resume_q;
   reg [CS_SEQ_W-1:0] rd_fo_next_seq_q;
   reg [PTR_W-1:0] rd_fo_next_ptr_q;
@@ -471,12 +470,11 @@ module cs_dll_rply #(
   // Held entries are freed in their order, each when its copy commits or
   // when the failover engine drops it. A split port frees the TLPs of its
   // last link first, once their read has started, because they are the
-  // older copies.
+  // older copies. Its read stops after them, so that the failover engine can
+  // send the other path's held TLPs before the held range.
   wire rp_free_link = fo_dll_free && rp_split_q && rp_split_rd_q;
   wire rp_free_hit = rp_frz_q && fo_dll_free && !rp_free_link;
 
-  // the first segment of a split read is followed by the held range
-  wire rd_seg_next = rd_done && rd_seg2_q;
   wire rd_fo_tlp_end = rs_take && rs_eop_q && rd_to_fo_q && !rd_dbe_restart;
 
   // an uncorrectable table entry stops the port's transmitter, because the
@@ -566,7 +564,6 @@ module cs_dll_rply #(
       rp_split_rd_q           <= 1'b0;
       rp_own_rd_q             <= 1'b0;
       rd_fo_req_q             <= 1'b0;
-      rd_seg2_q               <= 1'b0;
       rd_fo_resume_q          <= 1'b0;
       rd_fo_next_seq_q        <= 12'd0;
       rd_fo_next_ptr_q        <= {PTR_W{1'b0}};
@@ -626,7 +623,6 @@ module cs_dll_rply #(
       rp_split_rd_q       <= 1'b0;
       rp_own_rd_q         <= 1'b0;
       rd_fo_req_q         <= 1'b0;
-      rd_seg2_q           <= 1'b0;
       rd_fo_resume_q      <= 1'b0;
       rt_wait_q           <= 1'b0;
       rt_retrained_q      <= 1'b0;
@@ -824,7 +820,6 @@ module cs_dll_rply #(
         end
         rd_fetch_done_q <= !rd_dbe_restart && (rd_fo_start ? !rp_frz_q && !rp_split_q : rp_empty);
         if (rd_fo_start) begin
-          rd_seg2_q      <= rp_split_q;
           rd_fo_resume_q <= 1'b0;
           if (rp_split_q) rp_split_rd_q <= 1'b1;
         end
@@ -847,18 +842,9 @@ module cs_dll_rply #(
         end else if (issue_go && cur_last) begin
           cur_valid_q <= 1'b0;
         end
-        if (rd_seg_next) begin
-          rd_fetch_seq_q   <= rp_hold_seq_q;
-          rd_last_seq_q    <= rp_hold_last_q;
-          cur_next_start_q <= rp_hold_ptr_q;
-          rd_fetch_done_q  <= !rp_frz_q;
-          rd_seg2_q        <= 1'b0;
-        end else if (rd_done) begin
-          rd_active_q <= 1'b0;
-        end
+        if (rd_done) rd_active_q <= 1'b0;
       end
-      if (rp_hold_bad) rd_seg2_q <= 1'b0;
-      dll_fo_rd_done <= rd_done && rd_to_fo_q && !rd_seg2_q;
+      dll_fo_rd_done <= rd_done && rd_to_fo_q;
 
       // A read of a live port resumes after a replay from the TLP after the
       // last one taken, because the TLPs taken stay held until their copies

@@ -1771,9 +1771,10 @@ async def nak_during_held_read(dut):
 async def failover_split_held(dut):
     """A port that came back with held TLPs sends copies of the older half,
     each held TLP freed as its copy commits, and dies again once the host
-    has acknowledged some of the copies. The next read returns the copies
-    not acknowledged, then the held TLPs not yet copied, and the frees follow
-    the same order."""
+    has acknowledged some of the copies. The next read returns only the
+    copies not acknowledged, and a read started again before they are all
+    freed returns those left. Once they are freed the port is no longer
+    split, and a read returns the held TLPs not yet copied."""
     harness = DllHarness(dut, seed=61, partner=dict(ack_latency=300))
     harness.fo_hold = 1
     await harness.start()
@@ -1807,7 +1808,7 @@ async def failover_split_held(dut):
     harness.fo_resume = 1
     await harness.bring_up()
     await harness.run(100)
-    harness.partner.ack_latency = 40
+    harness.partner.ack_latency = 100
 
     # own read, then copies of the older half trickle out
     harness.fo_read = []
@@ -1833,8 +1834,8 @@ async def failover_split_held(dut):
     def acked(h):
         return (h._read("dll_fo_seq_acked") + 1) % 4096
 
-    if not await harness.run(20000, until=lambda h: acked(h) >= 2):
-        raise TestFailure("no copy was acknowledged")
+    if not await harness.run(20000, until=lambda h: acked(h) >= 2 and freed["count"] - acked(h) >= 3):
+        raise TestFailure("no copy was acknowledged with three copies behind it")
     if acked(harness) >= len(copies):
         raise TestFailure("every copy was acknowledged before the link died, so the case was not reached")
     harness.kill_link()
@@ -1847,19 +1848,35 @@ async def failover_split_held(dut):
         raise TestFailure("the port does not report its last link's TLPs kept apart")
     dut._log.info("%d held, %d copies committed, %d acknowledged", len(held), committed, count)
 
-    # the next read: unacknowledged copies first, then the held TLPs not copied
+    # the next read stops after the unacknowledged copies
     harness.fo_read = []
     done = harness.fo_done
     harness.fo_start = 1
     if not await harness.run(4000, until=lambda h: h.fo_done > done):
         raise TestFailure("read of the split port never ended")
-    expected = copies[count:committed] + held[committed:]
+    expected = copies[count:committed]
+    if len(expected) < 2:
+        raise TestFailure(f"only {len(expected)} copies kept apart, so the case was not reached")
     if harness.fo_read != expected:
         raise TestFailure(f"split read returned {len(harness.fo_read)} TLPs, {len(expected)} expected: "
                           f"{first_difference(harness.fo_read, expected)}")
 
+    # one copy freed, then a read again: the copies left, still apart
+    harness.fo_free = 1
+    await harness.run(10)
+    if not harness._read("dll_fo_split"):
+        raise TestFailure("the port stopped reporting a split range with copies left")
+    harness.fo_read = []
+    done = harness.fo_done
+    harness.fo_start = 1
+    if not await harness.run(4000, until=lambda h: h.fo_done > done):
+        raise TestFailure("second read of the split port never ended")
+    if harness.fo_read != expected[1:]:
+        raise TestFailure(f"second split read returned {len(harness.fo_read)} TLPs, {len(expected) - 1} "
+                          f"expected: {first_difference(harness.fo_read, expected[1:])}")
+
     # frees take the copies first, after which the port holds one range
-    for _ in range(committed - count):
+    for _ in range(len(expected) - 1):
         harness.fo_free = 1
         await harness.run(1)
     await harness.run(10)
