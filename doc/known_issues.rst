@@ -237,8 +237,13 @@ Weaknesses
    * - unit
      - weakness
    * - cs_fover
-     - A path that died again during its own transfer (split) is never
-       resumed, so it stays down, link up, until the other path returns. A
+     - A path that came back while both were down and died again before its
+       own transfer ended, keeping copies from its new link (split), is never
+       resumed, so it stays down, link up, until the other path returns. When
+       the other path returns, takes the split path's copies and dies with
+       some of them on its new link while it still holds TLPs of its own,
+       both paths are split and neither is resumed, so upstream traffic stays
+       held (found by reasoning, no test in the suite). A
        path that came back as the source of the last transfer takes the other
        path's transfer while its own held TLPs sit ahead of the copies in its
        replay buffer, and acknowledged copies are not reused until those are
@@ -246,11 +251,7 @@ Weaknesses
        reasoning, not seen in a test). A TLP of a dead port that is still in its receive
        side when the run gives up is dropped only when it finishes in the
        ingress, and the run waits at most ``DISCARD_WAIT`` (15) cycles for
-       the ingress. A path that returns while both were down, takes the
-       survivor's transfer and dies again during it holds copies of the
-       survivor's TLPs ahead of its own, while the survivor keeps the rest,
-       so no order of the two buffers sends the three groups in their
-       original order (found by reasoning, not tested). During a run from a
+       the ingress. During a run from a
        path with tracked requests, slots
        already on the survivor send no non-posted request (about 600 cycles
        with 300 reads to re-issue). The width of ``egr_fo_pend`` is defined in

@@ -99,6 +99,8 @@ XFER   ``fo_dll_rd_start`` pulses and the held buffer is read from its oldest
        stream in their original order. Non-posted requests are dropped. The
        held TLPs are freed (``fo_dll_free``) in read order, each when its copy
        commits on the destination (``egr_fo_commit``) or when it is dropped.
+       The read of a split source covers its last link only, and the run
+       then returns to IDLE (see Both paths down).
 WALK   Entered when the last TLP read has been taken by the destination
        egress, and the dead ingress, if told to discard, is empty or has had
        ``DISCARD_WAIT`` (15) cycles to drop what it held.
@@ -122,10 +124,11 @@ egress must see every TLP whole, and then the staging buffer is flushed. A
 read in progress is drained and discarded. The source keeps the TLPs whose
 copies have not committed on the destination, and its tracker entries.
 Copies that had committed are in the destination's held buffer, so every TLP
-is held exactly once. This holds for a run on the path's own link too. When
-that link dies before the transfer has ended, its data link layer keeps the
-copies the host has not acknowledged ahead of the held TLPs not yet copied
-(a split port), and the next transfer from it sends them in that order. Sources already moved to the destination are then held
+is held exactly once. This holds for a run on the path's own link too. A
+destination that came back while both paths were down and still holds TLPs
+of its first link keeps the copies its host has not acknowledged apart from
+them when it dies (a split port). Both paths down gives the order in which
+they are sent next. Sources already moved to the destination are then held
 because their path is dead. Entries already rewritten to the destination
 belong to it, and its own failover handles them. No run starts until every
 copy sent has either committed or been rolled back by the destination's
@@ -158,28 +161,53 @@ until the held TLPs are across and every copy has committed and freed its held
 TLP, and in the non-posted class until the walk has ended. The copies may use
 the reserve of the data link layer's replay buffer, and new TLPs must not.
 
-A path that goes down while the other path is down and still owes its
-failover holds the older TLPs, which are the copies of the other path's TLPs
-and, in active/active mode, the TLPs of its own sources. The TLPs of the
-first dead path that were not yet copied follow them. The engine notes
-that path at its DL-down as the one whose buffer goes first, as it notes the
-destination when a transfer starts. When the path that came back is that
-path, its own transfer comes first and the transfer from the other path
-follows. Otherwise the transfer from the other path comes first, and its own
-held TLPs follow.
+A path that goes down while the other path is down with work, and keeps
+unacknowledged TLPs of its last link, holds the oldest TLPs: copies of the
+other path's TLPs and, in active/active mode, the TLPs of its own sources.
+The TLPs of the other path that were not yet copied follow them. Once its
+DL-down has settled the engine notes that path as the one whose TLPs go
+first. A path that keeps nothing of its last link leaves the order as it
+was. When the path that came back is the one whose TLPs go first, its own
+transfer comes first and the transfer from the other path follows.
+Otherwise the transfer from the other path comes first, and its own held
+TLPs follow.
 
-Both transfers end before either walk starts. A run whose transfer ends while
+A path that came back and dies again before its own transfer has ended
+holds TLPs of two links (split). The copies kept from its last link always
+go first. The place of its held range depends on what that link carried.
+
+======================================  =====================================
+last link of the split path carried     transfers, in order
+======================================  =====================================
+copies of its own held TLPs, or of the  its last link, its held range, the
+other path's TLPs and then of its own   other path's held TLPs
+copies of the other path's held TLPs    its last link, the other path's held
+only                                    TLPs, its held range
+======================================  =====================================
+
+The data link layer ends the read of a split port after its last link, and
+the port stays split until every TLP of that read has been freed. A failover
+run from a split path therefore sends only its last link, returns to IDLE at
+the end of XFER and moves no source. When its held range goes after the
+other path's held TLPs, the other path's TLPs go first from then on. Its
+held range follows in a later run, which drains, transfers, walks and
+purges as usual. A run abandoned before the last link has crossed leaves the
+path split, and the next run from it reads the rest of its last link. A
+path that died again with nothing kept from its last link is not split, and
+its held range keeps its place.
+
+Every transfer ends before either walk starts. A run whose transfer ends while
 the other path still has held TLPs to send returns to IDLE without walking.
 A failover run that stopped so starts its walk later directly, without DRAIN,
 and ends with the purge as usual. The walks of the two paths follow the last
 transfer in either order. Every source bound to the path that came back is
-held in all classes until both transfers have ended, and in the non-posted
+held in all classes until every transfer has ended, and in the non-posted
 class until both walks have ended. A re-sent posted write therefore reaches
 the host before any later write of its requester, and every re-issued read
 follows every replayed posted write, whichever path returns and in either
 mode.
 
-Only one path is resumed at a time, so that both transfers run on one link.
+Only one path is resumed at a time, so that every transfer runs on one link.
 A resumed path whose link drops before it is in DL_Active is held again by
 its data link layer and needs a new resume, so it never comes up holding TLPs
 while the other path was resumed in the meantime. A split path
@@ -467,7 +495,11 @@ path before the source stopped, not only of the source's own TLPs, so it
 takes at least the host's ACK latency.
 
 A split path is never resumed. When the other path never comes back, it
-stays down with its link up.
+stays down with its link up. When the other path returns, takes the split
+path's last link and dies with copies of it on its new link while it still
+holds TLPs of its first link, both paths are split and neither is resumed,
+so upstream traffic stays held. This was found by reasoning and has no test
+in the suite.
 
 A path that came back as the source of the last transfer takes the transfer
 from the other path before its own. Its own held TLPs stay in its replay

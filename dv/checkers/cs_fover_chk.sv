@@ -19,6 +19,7 @@ module cs_fover_chk #(
     input logic [                1:0] fo_dll_rd_ready,
     input logic [                1:0] fo_dll_rd_start,
     input logic [                1:0] dll_fo_unacked,
+    input logic [                1:0] dll_fo_split,
     input logic [                1:0] fo_dll_free,
     input logic [                1:0] fo_dll_resume,
     input logic                       fo_ort_walk_en,
@@ -26,7 +27,8 @@ module cs_fover_chk #(
     input logic                       fo_cont_wo_valid,
     input logic                       fo_cont_wo_port,
     input logic [              127:0] fo_cont_wo_hdr,
-    input logic                       cont_fo_wo_ready
+    input logic                       cont_fo_wo_ready,
+    input logic [                1:0] run_late_q
 );
 
   // checks start one clock edge after an edge that saw the reset low. By then
@@ -146,6 +148,20 @@ module cs_fover_chk #(
       a_free_held :
       assert property (@(posedge clk) disable iff (!rst_n || !$sampled(reset_seen)) fo_dll_free[g] |-> dll_fo_unacked[g]);
 
+      // Once a path's held range is noted to go after the other path's held
+      // TLPs, it is read only for its last link's copies until the other
+      // path holds nothing.
+      logic behind;
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) behind <= 1'b0;
+        else if (!dll_fo_unacked[1-g]) behind <= 1'b0;
+        else if (run_late_q[g]) behind <= 1'b1;
+      end
+
+      a_held_range_behind :
+      assert property (@(posedge clk) disable iff (!rst_n || !$sampled(reset_seen))
+          fo_dll_rd_start[g] && (behind || run_late_q[g]) |-> dll_fo_split[g]);
+
       a_resume_down :
       assert property (@(posedge clk) disable iff (!rst_n || !$sampled(reset_seen)) fo_dll_resume[g] |-> $past(
           !dll_fo_active[g]
@@ -207,6 +223,7 @@ bind cs_fover cs_fover_chk #(
     .fo_dll_rd_ready  (fo_dll_rd_ready),
     .fo_dll_rd_start  (fo_dll_rd_start),
     .dll_fo_unacked   (dll_fo_unacked),
+    .dll_fo_split     (dll_fo_split),
     .fo_dll_free      (fo_dll_free),
     .fo_dll_resume    (fo_dll_resume),
     .fo_ort_walk_en   (fo_ort_walk_en),
@@ -214,7 +231,8 @@ bind cs_fover cs_fover_chk #(
     .fo_cont_wo_valid (fo_cont_wo_valid),
     .fo_cont_wo_port  (fo_cont_wo_port),
     .fo_cont_wo_hdr   (fo_cont_wo_hdr),
-    .cont_fo_wo_ready (cont_fo_wo_ready)
+    .cont_fo_wo_ready (cont_fo_wo_ready),
+    .run_late_q       (run_late_q)
 );
 
 module cs_fover_xfer_chk #(

@@ -290,6 +290,10 @@ module cs_fover #(
   wire [NP-1:0] run_xfer_owed;
   wire [NP-1:0] run_held_back;
   reg run_first_q;
+  reg [NP-1:0] run_late_q;
+  reg [NP-1:0] run_note_q;
+  wire [NP-1:0] run_last_link;
+  reg run_part_q;
   reg run_no_choice_q;
   reg [DRAIN_W-1:0] run_quiet_q[0:NP-1];
   reg [DOWN_W-1:0] run_down_age_q[0:NP-1];
@@ -439,7 +443,7 @@ module cs_fover #(
         if (!rst_n) run_xfered_q[g] <= 1'b0;
         else if (dll_fo_active[g] || !dll_fo_active[1-g] || (run_state_q == RUN_WALK && run_src_q == g[0]))
           run_xfered_q[g] <= 1'b0;
-        else if (run_xfer_end && !run_own_q && run_src_q == g[0] && run_xfer_owed[1-g])
+        else if (run_xfer_end && !run_own_q && !run_part_q && run_src_q == g[0] && run_xfer_owed[1-g])
           run_xfered_q[g] <= 1'b1;
       end
 
@@ -451,6 +455,19 @@ module cs_fover #(
       end
 
       assign run_settled[g] = run_down_age_q[g] == DOWN_SETTLE[DOWN_W-1:0];
+
+      // A path that goes down while the other is down with work has its order
+      // noted once settled, when the data link layer shows what it kept.
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) run_note_q[g] <= 1'b0;
+        else if (dll_fo_active[g] || run_settled[g]) run_note_q[g] <= 1'b0;
+        else if (run_down_age_q[g] == {DOWN_W{1'b0}} && !dll_fo_active[1-g] &&
+                 run_down_age_q[1-g] != {DOWN_W{1'b0}} && run_work[1-g])
+          run_note_q[g] <= 1'b1;
+      end
+
+      // copies sent on the path's last link, ahead of any held range
+      assign run_last_link[g] = run_own_xfer_q[g] ? dll_fo_split[g] : dll_fo_unacked[g];
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) run_quiet_q[g] <= {DRAIN_W{1'b0}};
@@ -540,6 +557,8 @@ module cs_fover #(
       run_own_pend_q   <= {NP{1'b0}};
       run_own_xfer_q   <= {NP{1'b0}};
       run_first_q      <= 1'b0;
+      run_late_q       <= {NP{1'b0}};
+      run_part_q       <= 1'b0;
       run_no_choice_q  <= 1'b0;
       run_count_q      <= {FO_COUNT_W{1'b0}};
       run_wait_q       <= {DRAIN_WAIT_W{1'b0}};
@@ -588,6 +607,7 @@ module cs_fover #(
             run_dst_q          <= 1'b0;
             run_own_q          <= 1'b1;
             run_own_xfer_q[0]  <= dll_fo_unacked[0];
+            run_part_q         <= 1'b0;
             fo_dll_rd_start[0] <= dll_fo_unacked[0];
           end else if (run_own_go[1] && !run_rd_busy_q[1]) begin
             run_state_q        <= dll_fo_unacked[1] ? RUN_XFER : RUN_WALK;
@@ -595,6 +615,7 @@ module cs_fover #(
             run_dst_q          <= 1'b1;
             run_own_q          <= 1'b1;
             run_own_xfer_q[1]  <= dll_fo_unacked[1];
+            run_part_q         <= 1'b0;
             fo_dll_rd_start[1] <= dll_fo_unacked[1];
           end else if (run_work[0] && dll_fo_active[1] && !run_rd_busy_q[0] && !run_resumed_q[0] &&
                        !(run_xfered_q[0] && run_xfer_owed[1])) begin
@@ -633,7 +654,7 @@ module cs_fover #(
           else if (run_drain_go) begin
             if (cfg_fo_auto || run_no_choice_q) begin
               run_state_q <= RUN_XFER;
-              run_first_q <= run_dst_q;
+              run_part_q <= dll_fo_split[run_src_q];
               fo_dll_rd_start[run_src_q] <= 1'b1;
             end else begin
               run_state_q <= RUN_WAIT;
@@ -645,7 +666,7 @@ module cs_fover #(
           if (run_abort) run_state_q <= RUN_IDLE;
           else if (cfg_fo_proceed) begin
             run_state_q <= RUN_XFER;
-            run_first_q <= run_dst_q;
+            run_part_q <= dll_fo_split[run_src_q];
             fo_dll_rd_start[run_src_q] <= 1'b1;
           end
         end
@@ -655,6 +676,15 @@ module cs_fover #(
             run_state_q <= RUN_IDLE;
             run_discard_q[run_src_q] <= (run_rd_busy_q[run_src_q] || fo_dll_rd_start[run_src_q]) &&
                 !dll_fo_rd_done[run_src_q];
+          end else if (run_xfer_end && run_part_q) begin
+            // The read of a split path ends after its last link. When its
+            // held range goes after the other path's held TLPs, the other
+            // path sends them next.
+            run_state_q <= RUN_IDLE;
+            if (run_late_q[run_src_q]) begin
+              run_first_q <= !run_src_q;
+              run_late_q[run_src_q] <= 1'b0;
+            end
           end else if (run_xfer_end) begin
             // the walk waits while the other path still has held tlps to send
             run_state_q <= run_xfer_owed[!run_src_q] ? RUN_IDLE : RUN_WALK;
@@ -682,12 +712,23 @@ module cs_fover #(
         default: run_state_q <= RUN_IDLE;
       endcase
 
-      // A path that goes down while the other is down and still owes its
-      // failover holds the older TLPs, so its buffer is sent first.
+      // A path that goes down while the other is down with work and keeps
+      // copies from its last link holds the oldest TLPs, so they go first.
+      // When it came back with held TLPs of its own and took the other
+      // path's transfer, its held range goes after the other path's held
+      // TLPs. Once its last link's copies are freed, or if it kept none,
+      // the other path goes first.
       for (s = 0; s < NP; s = s + 1) begin
-        if (!dll_fo_active[s] && run_down_age_q[s] == {DOWN_W{1'b0}} && !dll_fo_active[1-s] &&
-            run_down_age_q[1-s] != {DOWN_W{1'b0}} && run_work[1-s])
+        if (dll_fo_active[s]) run_late_q[s] <= 1'b0;
+        else if (run_late_q[s] && run_settled[s] && !run_note_q[s] && !dll_fo_split[s]) begin
+          run_late_q[s] <= 1'b0;
+          if (run_first_q == s[0]) run_first_q <= !s[0];
+        end
+        if (run_note_q[s] && run_settled[s] && run_last_link[s]) begin
           run_first_q <= s[0];
+          run_late_q[s] <= run_own_xfer_q[s] && run_first_q != s[0] && run_xfer_owed[1-s] &&
+              !run_late_q[1-s];
+        end
       end
     end
   end
@@ -707,7 +748,7 @@ module cs_fover #(
     end else begin
       fo_cfg_move_done <= |fo_rebind;
       for (s = 0; s < NS; s = s + 1) begin
-        if (run_xfer_end && fo_upstream[s] && fo_bind_q[s] == run_src_q) begin
+        if (run_xfer_end && !run_part_q && fo_upstream[s] && fo_bind_q[s] == run_src_q) begin
           fo_bind_q[s]  <= run_dst_q;
           fo_state_q[s] <= MV_IDLE;
         end else begin

@@ -163,8 +163,8 @@ class PathModel:
     earlier link and the read port. A DL-down with the hold moves the
     unacknowledged TLPs into the held list, which a resumed link keeps. A
     resumed link that dies while it still holds TLPs keeps its new link's
-    TLPs apart in front of them (split), and frees those first once a read
-    has started."""
+    TLPs apart in front of them (split). A read of a split path returns only
+    those, and they are freed first once it has started."""
 
     def __init__(self, index, rng):
         self.index = index
@@ -697,7 +697,7 @@ class FoverEnv:
                     self.fail(f"read of live path {p} started without held tlps")
                 path.reads_started += 1
                 path.read_start_cycle = self.cycle
-                path.reading = [list(t) for t in path.front + path.frozen]
+                path.reading = [list(t) for t in (path.front or path.frozen)]
                 path.split_read = bool(path.front)
                 path.bad_once = {(p, path.reads_started, i) for i in path.bad_plan}
                 path.bad_plan = set()

@@ -200,13 +200,17 @@ class Link:
             self.last_link = deque()
             self.split = False
             self.free_last_first = False
+        elif self.split and not self.last_link:
+            self.split = False
+            self.free_last_first = False
         return item
 
     def start_read(self):
+        # a split port's read stops after its last link's TLPs
         if self.split:
             self.free_last_first = True
         self.read_pending = False
-        order = self.held_all
+        order = list(self.last_link) if self.split else self.held_all
         queue = []
         for item in order:
             if item.number in self.lost_reads:

@@ -1206,6 +1206,125 @@ async def both_paths_return_one_cycle_apart(dut):
     assert await both_paths_return(dut, 113, 1) == 1
 
 
+async def return_dies_again(dut, seed, first, mode_aa, back, copies, then, flap=False):
+    """Path first dies holding W1 to W6, and the other path dies once it
+    holds the copies of W1 and W2, behind V1 and V2 of its own slots in
+    active/active mode. Path back returns and dies again once copies TLPs
+    have committed on its new link (none: as soon as it is up). With flap,
+    path then returns, dies while the first copy it takes is on its way,
+    and returns again. Path then carries every held write once and in the
+    original order, and only then the re-issued reads of both paths."""
+    env = FoverEnv(dut, seed=seed)
+    rng = random.Random(seed)
+    await env.start()
+    survivor = 1 - first
+    env.active_path = first
+    env.mode_aa = mode_aa
+    env.affinity = (0b1010 if first == 0 else 0b0101) if mode_aa else 0
+    await bring_up(env)
+    writes = [mem_write(0x1_0000 + 0x40 * i, [i], rid=0x0600) for i in range(6)]
+    own = [mem_write(0x2_0000 + 0x40 * i, [0x10 + i], rid=0x0500) for i in range(2)] if mode_aa else []
+    env.paths[first].buffer = [list(t) for t in writes]
+    env.paths[first].ack_age = [0] * len(writes)
+    env.paths[survivor].buffer = [list(t) for t in own]
+    env.paths[survivor].ack_age = [0] * len(own)
+    for p in (0, 1):
+        env.paths[p].ack_delay = 10**9
+        add_tracked(env, p, rng, 2, 1, start_idx=100 * p, partial=False)
+        env.egr[p].ready_rate = 0.3
+    reads = [e for e in env.ort.entries.values() if e["kind"] == KIND_RD]
+
+    env.kill(first)
+    await env.run(3)
+    await env.run_until(lambda: len(env.paths[survivor].buffer) >= len(own) + 2, 2000, "two copies")
+    env.kill(survivor)
+    await env.run(50)
+    assert env.status() & 0x30 == 0x30, "both paths hold work"
+
+    env.revive(back)
+    await env.run_until(lambda: env.paths[back].active, 500, f"UP{back} back")
+    if copies:
+        await env.run_until(lambda: len(env.paths[back].buffer) >= copies, 3000, f"{copies} copies on UP{back}")
+    env.kill(back)
+    await env.run(50)
+
+    if flap:
+        env.egr[then].commit_delay = 40
+        env.revive(then)
+        await env.run_until(lambda: len(env.egr[then].received) >= 1, 3000, f"first copy taken by UP{then}")
+        assert not env.paths[then].buffer, "the copy committed before the link fell"
+        env.kill(then)
+        await env.run(50)
+        env.egr[then].commit_delay = 3
+    for e in env.egr:
+        e.received = []
+    env.revive(then)
+    await env.run_until(lambda: env.paths[then].active and not env.busy() and env.status() & 0x30 == 0,
+                        8000, f"every run on UP{then}")
+    got = env.egr[then].received
+    posted = [r["tlp"] for r in got if r["cls"] != CLS_NP]
+    want = own + writes
+    assert posted == want, \
+        f"UP{then} carried {[hex(t[-2]) for t in posted]}, {[hex(t[-2]) for t in want]} expected"
+    first_read = min((i for i, r in enumerate(got) if r["cls"] == CLS_NP), default=len(got))
+    assert all(r["cls"] == CLS_NP for r in got[first_read:]), f"a re-issued read left on UP{then} before a write"
+    assert sorted(tuple((r["tlp"] + [0])[:4]) for r in got[first_read:]) == \
+        sorted(tuple(reissue_header(e["hdr"], e["rem"])) for e in reads), "re-issued reads differ"
+    await env.run(2)
+    bind, hold = env.outputs()
+    assert all(bind[s] == then and hold[s] == 0 for s in SOURCES), \
+        f"sources bound to {bind[2:]} with holds {hold[2:]}, all on UP{then} and free expected"
+
+
+@cocotb.test()
+async def return_dies_in_survivor_transfer(dut):
+    """The path that returns takes the survivor's held TLPs first and dies
+    with copies of some of them on its new link. The survivor returns and
+    carries those copies, then the TLPs it still held, then the returned
+    path's own held writes. Both modes, either path first to die."""
+    await return_dies_again(dut, 401, 0, 0, 0, 1, 1)
+    await return_dies_again(dut, 409, 1, 0, 1, 2, 0)
+    await return_dies_again(dut, 419, 0, 1, 0, 1, 1)
+    await return_dies_again(dut, 421, 1, 1, 1, 3, 0)
+
+
+@cocotb.test()
+async def return_dies_before_survivor_copy(dut):
+    """The path that returns dies before any copy of the survivor's TLPs has
+    committed on its new link. It then holds only its own writes, which go
+    after the survivor's, whichever path returns next."""
+    await return_dies_again(dut, 431, 0, 0, 0, 0, 1)
+    await return_dies_again(dut, 433, 0, 0, 0, 0, 0)
+    await return_dies_again(dut, 439, 1, 1, 1, 0, 0)
+    await return_dies_again(dut, 443, 1, 1, 1, 0, 1)
+
+
+@cocotb.test()
+async def return_dies_in_own_transfer(dut):
+    """The path that returns dies while it sends its own held TLPs, either
+    after the survivor's transfer onto it (the returned path held the newer
+    TLPs) or as the first transfer (it held the older copies), or dies
+    during the other path's transfer after its own. The next path carries
+    every write in order."""
+    await return_dies_again(dut, 449, 0, 0, 0, 3, 1)
+    await return_dies_again(dut, 457, 1, 1, 1, 5, 0)
+    await return_dies_again(dut, 461, 0, 0, 1, 1, 0)
+    await return_dies_again(dut, 463, 1, 1, 0, 1, 1)
+    await return_dies_again(dut, 467, 0, 0, 1, 3, 0)
+    await return_dies_again(dut, 479, 1, 1, 0, 5, 1)
+
+
+@cocotb.test()
+async def survivor_returns_and_dies_in_split_read(dut):
+    """After the returned path died with copies of the survivor's TLPs ahead
+    of its own held writes, the survivor returns and dies while the first
+    of those copies is on its way, before it commits. On its next return
+    the order is still the copies, the survivor's held TLPs, then the
+    returned path's own writes."""
+    await return_dies_again(dut, 487, 0, 0, 0, 1, 1, flap=True)
+    await return_dies_again(dut, 491, 1, 1, 1, 2, 0, flap=True)
+
+
 @cocotb.test()
 async def random_kill_and_return(dut):
     """Paths die and return at random, also during transfers and walks. The

@@ -44,6 +44,10 @@ TESTS = [
     "both_down_transfers_before_walks",
     "both_paths_return_together",
     "both_paths_return_one_cycle_apart",
+    "return_dies_in_survivor_transfer",
+    "return_dies_before_survivor_copy",
+    "return_dies_in_own_transfer",
+    "survivor_returns_and_dies_in_split_read",
     "random_kill_and_return",
 ]
 
