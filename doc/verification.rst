@@ -173,6 +173,19 @@ acknowledged, and from then on the source uses the new path alone. A MOVE to a
 path that is not up changes nothing. A write of MODE ends every directed move,
 and a change of a slot's affinity bit ends that slot's.
 
+A completion that the host turns back from a peer below the switch (its
+Completer ID bus lies in the upstream bridge's secondary to subordinate range)
+waits at the upstream lookup when it has Successful Completion status and its
+read's live entry expects more bytes than its Byte Count. The completions
+behind it on that port are looked up only after it. It passes once parts
+received on the other upstream port have brought the entry's count down to
+its Byte Count, and leaves after them. It is stale once a walk re-issues or
+writes off its read, once the entry is answered or quarantined, or once it has
+waited 4,096 cycles. Within 256 cycles of the bound it may pass or be dropped,
+and a completion from behind it that leaves there shows that it was dropped.
+The trace event ``completion_timeout`` records a read that its requester ended
+with its own Completion Timeout, which is then owed nothing.
+
 The model answers three queries per egress: ``expected`` (TLPs still owed, in
 order), ``allowed_next`` (owed TLPs that may leave now) and ``to_drop``.
 

@@ -38,6 +38,12 @@ LATE_ACK_CYCLES = 64
 # leave; one that leaves later than this after the last completion of its
 # read arrived was not withdrawn
 REISSUE_WITHDRAW_CYCLES = 32
+# a later part of a redirected peer read that reaches an upstream lookup
+# ahead of the earlier parts waits this many cycles at most; within the
+# slack either side of the bound, lookup and egress latency let it pass or
+# be dropped
+PEER_WAIT_CYCLES = 4096
+PEER_WAIT_SLACK = 256
 IN_FLIGHT_AT_HOT_RESET = "in flight at a hot reset"
 
 
@@ -127,6 +133,17 @@ class Entry:
         self.table = None
         self.answered_at = None
         self.parts_ahead = []
+
+
+class PeerWait:
+    """A completion held at an upstream lookup: the waiting later part of a
+    redirected peer read, or a completion behind it in the same ingress."""
+
+    __slots__ = ("record", "since")
+
+    def __init__(self, record, since=None):
+        self.record = record
+        self.since = since
 
 
 class CreditCheck:
@@ -298,6 +315,7 @@ class SwitchModel:
         self.held_np = set()
         self.dead_paths = set()
         self.down_at = {}
+        self.peer_waits = {port: [] for port in UP_PORTS}
 
     # binding of upstream sources
 
@@ -374,6 +392,9 @@ class SwitchModel:
         kind = item["ev"]
         cycle = item.get("cycle", self.cycle)
         self.cycle = max(self.cycle, cycle)
+        waits = self.peer_waits["UP0"] or self.peer_waits["UP1"]
+        if waits:
+            self._peer_wait_timeouts(cycle)
         if kind == "tlp":
             self.tlp(item["port"], item["dir"], cycle, bytes.fromhex(item["tlp"]),
                      seq=item.get("seq"), status=item.get("status", "good"))
@@ -411,6 +432,8 @@ class SwitchModel:
             self.directed_move(cycle, item["source"], item["path"])
         elif kind == "host_mem":
             self.check_memory(cycle, item["addr"], bytes.fromhex(item["data"]))
+        elif kind == "completion_timeout":
+            self.completion_timeout(cycle, item["port"], item["requester"], item["tag"])
         elif kind == "end":
             self.finish(cycle, item.get("quiescent", True))
         elif kind == "note":
@@ -420,6 +443,8 @@ class SwitchModel:
             pass
         else:
             self.violation(cycle, "-", f"unknown trace event {kind}")
+        if waits or self.peer_waits["UP0"] or self.peer_waits["UP1"]:
+            self._settle_peer_waits(cycle)
 
     def configure(self, cycle, fields):
         self.config.set_fields(fields)
@@ -838,6 +863,17 @@ class SwitchModel:
                 target = "UP"
             else:
                 tables.append("UP")
+        if slot is None:
+            queue = self.peer_waits[port]
+            waits = not queue and self._peer_must_wait(tlp, cycle)
+            if queue or waits:
+                # the lookup stops the ingress, so completions behind the
+                # waiting part are looked up only once it has passed or gone
+                record = self._new_record(port, target, tlp, tlp, cycle, state="waiting")
+                queue.append(PeerWait(record, cycle if waits else None))
+                if waits:
+                    self.counts["peer_wait"] += 1
+                return [record]
         results = [self._lookup(table, cycle, tlp, port) for table in tables]
         if "hit" in results:
             return self._forward(port, cycle, tlp, target)
@@ -848,6 +884,113 @@ class SwitchModel:
         record.note = "stale completion"
         self._slot_error(port, cycle, UNC_UNEXPECTED_CPL)
         return []
+
+    # later parts of redirected peer reads at the upstream lookups
+
+    def _peer_entry(self, tlp, cycle):
+        """The live upstream entry a part of a redirected peer read may wait
+        on: tracked, not re-issued or written off by a walk, not quarantined."""
+        entry = self._entry("UP", tlp.key, cycle)
+        if entry is None or entry.quarantined or entry.written_off or self.reissues.get(tlp.key) is entry:
+            return None
+        return entry
+
+    def _peer_must_wait(self, tlp, cycle):
+        """A completion that the host turned back from a peer below the
+        switch, whose read still expects more bytes than its Byte Count."""
+        if tlp.status != CPL_SC or not self.config.usp.bus_in_range(tlp.completer_id >> 8):
+            return False
+        entry = self._peer_entry(tlp, cycle)
+        return entry is not None and entry.remaining > tlp.byte_count
+
+    def _settle_peer_waits(self, cycle):
+        """Let a waiting part go once the earlier parts have been counted, drop
+        it once its read can no longer take it, and look up the completions
+        behind it in their ingress order."""
+        for port in UP_PORTS:
+            queue = self.peer_waits[port]
+            while queue:
+                held = queue[0]
+                record = held.record
+                tlp = record.out
+                if held.since is None:
+                    if self._peer_must_wait(tlp, cycle):
+                        held.since = cycle
+                        self.counts["peer_wait"] += 1
+                        break
+                    queue.pop(0)
+                    self._peer_lookup(port, cycle, record, "pending")
+                    continue
+                entry = self._peer_entry(tlp, cycle)
+                if entry is not None and entry.remaining > tlp.byte_count:
+                    break
+                queue.pop(0)
+                if entry is None or entry.remaining != tlp.byte_count:
+                    self._peer_stale(cycle, record, "stale: its read was re-issued, written off or "
+                                                    "answered while it waited")
+                    continue
+                late = cycle - held.since > PEER_WAIT_CYCLES - PEER_WAIT_SLACK
+                self.counts["peer_wait_passed"] += 1
+                self._peer_lookup(port, cycle, record, "optional" if late else "pending")
+
+    def _peer_lookup(self, port, cycle, record, state):
+        result = self._lookup("UP", cycle, record.out, port)
+        if result == "hit":
+            record.state = state
+        elif result == "optional":
+            record.state = "optional"
+        else:
+            self._peer_stale(cycle, record, "stale completion")
+
+    def _peer_stale(self, cycle, record, note):
+        self._retire(record, "drop")
+        record.note = note
+        self.counts["stale"] += 1
+
+    def _peer_wait_ended(self, cycle, record):
+        """A completion held behind a waiting part left near the bound, which
+        shows that the part ahead of it was dropped."""
+        for port in UP_PORTS:
+            queue = self.peer_waits[port]
+            if not queue or queue[0].record is record or queue[0].since is None:
+                continue
+            if any(held.record is record for held in queue) and cycle - queue[0].since >= (
+                    PEER_WAIT_CYCLES - PEER_WAIT_SLACK):
+                held = queue.pop(0)
+                self.counts["peer_wait_timeout"] += 1
+                self._peer_stale(cycle, held.record, f"stale after waiting {PEER_WAIT_CYCLES} cycles "
+                                                     "for the earlier parts of its read")
+                self._settle_peer_waits(cycle)
+                return record.state != "waiting"
+        return False
+
+    def _peer_wait_timeouts(self, cycle, final=False):
+        for port in UP_PORTS:
+            queue = self.peer_waits[port]
+            if not queue or queue[0].since is None:
+                continue
+            waited = cycle - queue[0].since
+            if waited > PEER_WAIT_CYCLES + PEER_WAIT_SLACK or final and waited >= PEER_WAIT_CYCLES:
+                held = queue.pop(0)
+                self.counts["peer_wait_timeout"] += 1
+                self._peer_stale(cycle, held.record, f"stale after waiting {PEER_WAIT_CYCLES} cycles "
+                                                     "for the earlier parts of its read")
+            elif final:
+                self.violation(cycle, port, f"{queue[0].record.out.describe()} still waits for the earlier "
+                                            f"parts of its read after {waited} cycles")
+                queue.clear()
+
+    def completion_timeout(self, cycle, port, requester, tag):
+        """The requester's Completion Timeout ends a read that the switch
+        will not complete."""
+        ledger = self.ledger.get((port, requester, tag))
+        if ledger is None or ledger.done:
+            self.violation(cycle, port, f"Completion Timeout of tag {tag} of {bdf_text(requester)}, "
+                                        "which is not outstanding")
+            return
+        ledger.done = True
+        ledger.forgiven = True
+        self.counts["completion_timeout"] += 1
 
     def _entry(self, table, key, cycle):
         """The entry that holds a key in a table. A quarantined key is
@@ -1050,6 +1193,16 @@ class SwitchModel:
                 self.counts["poisoned_forward"] += 1
                 self._sent(port, cycle, record)
                 return record
+        waiting = [record for record in candidates if record.state == "waiting"]
+        if waiting and self._peer_wait_ended(cycle, waiting[0]):
+            return self._match(port, target, cycle, tlp)
+        if waiting:
+            record = waiting[0]
+            self.violation(cycle, port, f"{tlp.describe()} left while it waited at the upstream lookup")
+            for queue in self.peer_waits.values():
+                queue[:] = [held for held in queue if held.record is not record]
+            self._sent(port, cycle, record)
+            return record
         dropped = [record for record in candidates if record.state == "drop"]
         if dropped:
             record = dropped[0]
@@ -1618,6 +1771,9 @@ class SwitchModel:
     def finish(self, cycle, quiescent=True):
         if not quiescent:
             return
+        while self.peer_waits["UP0"] or self.peer_waits["UP1"]:
+            self._peer_wait_timeouts(cycle, final=True)
+            self._settle_peer_waits(cycle)
         for record in self.records.values():
             if record.state == "pending":
                 what = "completion" if record.kind == "synth" else "TLP"

@@ -436,6 +436,106 @@ def test_completion_redirect_sends_peer_completion_up():
     assert builder.run().violations == []
 
 
+def split_peer_read(builder, parts=2):
+    """DS0 reads 128 bytes of DS1's window under both redirects, and the
+    read goes up on UP0 and comes back down to DS1. DS1's parts are returned
+    for the test to place."""
+    read = make_mem_read(slot_window(1), 32, slot_id(0), 9)
+    builder.rx("DS0", read)
+    builder.tx("UP0", read)
+    builder.rx("UP0", read)
+    builder.tx("DS1", read)
+    return read, answer(read, parts=parts, completer=slot_id(1))
+
+
+def test_later_peer_part_waits_for_the_earlier_part():
+    builder = Builder().standard(acs=ACS_RR | ACS_CR)
+    read, (first, second) = split_peer_read(builder)
+    builder.rx("DS1", first)
+    builder.ack("UP0", builder.tx("UP0", first))
+    builder.add({"ev": "bind", "source": "DS1", "path": 1})
+    builder.rx("DS1", second)
+    builder.tx("UP1", second)
+    builder.rx("UP1", second)
+    builder.rx("UP0", first, cycle=builder.cycle + 1000)
+    builder.tx("DS0", first)
+    builder.tx("DS0", second)
+    model = builder.run()
+    assert model.violations == []
+    assert model.counts["peer_wait"] == 1 and model.counts["peer_wait_passed"] == 1
+    assert model.counts["stale"] == 0
+
+
+def test_later_peer_part_leaving_first_is_caught():
+    builder = Builder().standard(acs=ACS_RR | ACS_CR)
+    read, (first, second) = split_peer_read(builder)
+    builder.rx("UP1", second)
+    builder.tx("DS0", second)
+    builder.rx("UP0", first)
+    builder.tx("DS0", first)
+    model = builder.run()
+    assert messages(model, "left while it waited")
+
+
+def test_later_peer_part_dropped_after_the_bound():
+    """The host never returns the first part, so the second is stale once
+    it has waited 4,096 cycles. The third, behind it on the same ingress,
+    is looked up only then and waits in its turn. The requester's
+    Completion Timeout ends the read."""
+    builder = Builder().standard(acs=ACS_RR | ACS_CR)
+    read, (first, second, third, fourth) = split_peer_read(builder, parts=4)
+    builder.rx("UP1", second)
+    builder.rx("UP1", third)
+    early = builder.run(end=False)
+    assert early.counts["peer_wait"] == 1 and early.counts["stale"] == 0
+    builder.add({"ev": "completion_timeout", "port": "DS0", "requester": slot_id(0), "tag": 9},
+                cycle=builder.cycle + 5000)
+    builder.add({"ev": "note"}, cycle=builder.cycle + 5000)
+    model = builder.run()
+    assert model.violations == []
+    assert model.counts["peer_wait_timeout"] == 2 and model.counts["stale"] == 2
+
+
+def test_earlier_peer_part_behind_the_waiting_part_follows_its_drop():
+    """The host turns the first part down on the link where the second
+    waits, so the first is looked up only once the second has been dropped
+    at the bound, and leaving then is no fault."""
+    builder = Builder().standard(acs=ACS_RR | ACS_CR)
+    read, (first, second) = split_peer_read(builder)
+    builder.rx("UP1", second)
+    start = builder.cycle
+    builder.rx("UP1", first)
+    builder.tx("DS0", first, cycle=start + 4100)
+    builder.add({"ev": "completion_timeout", "port": "DS0", "requester": slot_id(0), "tag": 9})
+    model = builder.run()
+    assert model.violations == []
+    assert model.counts["peer_wait_timeout"] == 1 and model.counts["stale"] == 1
+
+
+def test_host_part_of_the_same_shape_is_stale_at_once():
+    builder = Builder().standard()
+    read = slot_read(0, 3, length=32)
+    first, second = answer(read, parts=2)
+    builder.rx("DS0", read)
+    builder.tx("UP0", read)
+    builder.rx("UP1", second)
+    builder.rx("UP0", first)
+    builder.tx("DS0", first)
+    builder.add({"ev": "completion_timeout", "port": "DS0", "requester": slot_id(0), "tag": 3})
+    model = builder.run()
+    assert model.violations == []
+    assert model.counts["stale"] == 1 and model.counts["peer_wait"] == 0
+
+
+def test_walk_ends_the_wait_of_a_peer_part():
+    builder = Builder().standard(acs=ACS_RR | ACS_CR)
+    read, (first, second) = split_peer_read(builder)
+    builder.rx("UP1", second)
+    builder.link("UP0", False)
+    model = builder.run(end=False)
+    assert model.counts["stale"] == 1 and not model.peer_waits["UP1"]
+
+
 def test_exactly_one_completion_per_request():
     read = slot_read(0, 5)
     (completion,) = answer(read)
