@@ -149,7 +149,8 @@ Targets not met
 Failing tests
 -------------
 
-No test fails on the current RTL, and ``KNOWN_FAILING`` is empty.
+``reflected_split_completion_across_return`` fails on the current RTL and is
+the one entry of ``KNOWN_FAILING``, for the reason given under cs_ort below.
 
 Registered boundaries
 ---------------------
@@ -316,20 +317,23 @@ Weaknesses
        by a hot reset keeps its place until its tag is used again. Parts of a read
        looked up through the slots' shared port are not held in order against
        parts on UP0 and UP1, which can meet only if the ACS redirect settings
-       change while a peer read is outstanding. A redirected peer read whose
-       completer is moved between the upstream ports (a failback or a directed
-       move) while its completion parts are on their way can have its parts
-       leave on different ports. When the host returns the later part first,
-       on the other port, that part finds a byte count the entry does not
-       expect and is dropped as stale, so the read never completes and the
-       requester sees its Completion Timeout.
-       ``reflected_split_completion_across_return`` shows it and fails (it
-       is in ``KNOWN_FAILING``). interface.rst states no outcome for a later
-       part that arrives first on the other upstream port, and the rule and
-       its mend are still open. A request held by its key check keeps its own
-       entry marked as checked until its egress rolls it back, so the polls of
-       its source are held until then. A new request whose key is live in the
-       upstream table waits for the end of every failover walk on either path.
+       change while a peer read is outstanding. A later part of a redirected
+       peer read that the host returns ahead of its earlier parts stops its
+       upstream ingress until they have left, for up to 4,096 cycles
+       (10.24 us). When the host returns an earlier part on the same port
+       behind the later one, as it can after a failover of the completer's
+       path, the earlier part cannot pass the waiting one, so the later part
+       is dropped as stale after 4,096 cycles and the read never completes.
+       A later part that is still waiting when its requester gives the read
+       up and uses the tag again meets the new request's entry and can pass
+       as a part of it.
+       ``reflected_split_completion_across_return`` fails and is in
+       ``KNOWN_FAILING``, because the reference model still drops the later
+       part as stale while the switch delivers both parts in order. A request
+       held by its key check keeps its own entry marked as checked until its
+       egress rolls it back, so the polls of its source are held until then.
+       A new request whose key is live in the upstream table waits for the
+       end of every failover walk on either path.
    * - cs_ing
      - The link decision is one cycle later than before its outputs were
        registered, events and credit reports leave two cycles after it, a

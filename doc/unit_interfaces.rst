@@ -485,6 +485,17 @@ Its bound checker asserts that ``ing_ort_lk_tbl``, ``ing_ort_cl_tbl`` and
 ``ing_ort_cl_idx`` agree with that, and the logic does not read them. The MGMT
 ingress never looks up.
 
+The bus range below the upstream bridge tells a peer's completion from the
+host's at the upstream lookups. The top level takes it from the configuration
+vector of the upstream bridge (``cfg_br``, bridge 0).
+
+===============  =====  ========================================================
+signal           width  meaning
+===============  =====  ========================================================
+cfg_ort_sec_bus  8      secondary bus number of the upstream bridge
+cfg_ort_sub_bus  8      subordinate bus number of the upstream bridge
+===============  =====  ========================================================
+
 Tracker walk and path counts (cs_ort and cs_fover)
 --------------------------------------------------
 

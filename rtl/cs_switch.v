@@ -1610,6 +1610,8 @@ module cs_switch #(
       .ing_ort_ln_bad_idx (up_ort_ln_bad_idx),
       .xb_ort_commit_valid(xb_voq_commit_valid[0+:CS_NUM_UP*NS]),
       .xb_ort_commit_idx  (xb_voq_commit_idx[0+:CS_NUM_UP*NS*IW]),
+      .cfg_ort_sec_bus    (cfg_br[CS_BR_SEC_BUS_LSB+:CS_BR_BUS_W]),
+      .cfg_ort_sub_bus    (cfg_br[CS_BR_SUB_BUS_LSB+:CS_BR_BUS_W]),
       .ort_stale_count    (),
       .fo_ort_walk_en     (fo_ort_walk_en),
       .fo_ort_walk_path   (fo_ort_walk_path),

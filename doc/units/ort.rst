@@ -5,8 +5,9 @@ The request tracker records every non-posted request that an egress sends and
 matches the completions that come back against it. It holds one upstream table
 of 1024 entries, shared by the two upstream paths, and one table of 128 entries
 for each slot. A completion that matches an entry, with the byte count the
-entry expects, is forwarded. Every other completion is stale: the tracker
-counts it, and the ingress drops and logs it.
+entry expects, is forwarded. A later part of a redirected peer read that comes
+back ahead of its earlier parts waits for them. Every other completion is
+stale: the tracker counts it, and the ingress drops and logs it.
 
 Both kinds of table are instances of ``cs_ort_tbl``. The upstream table has two
 allocation regions and three compare ports, a slot table one region and one
@@ -139,7 +140,8 @@ A lookup is answered two cycles after it is presented
 cycle  work
 =====  ===================================================================
 0      the completion header is registered, the shared compare port is
-       granted to one slot
+       granted to one slot, and the completer's bus of an upstream lookup is
+       compared with the bus range below the upstream bridge
 1      the key and the byte count are compared with every entry of the
        table, closes of this cycle are forwarded, the entry is locked
 2      the answer is presented, a hit is queued for its close
@@ -152,7 +154,9 @@ Completion hits on the key alone, because it ends the request whatever its
 count says. This is what lets a synthesized Unsupported Request or Completer
 Abort retire an entry that a real partial completion has just updated. A
 lookup that finds the key on an entry locked by another ingress answers wait.
-A lookup that finds a quarantined entry, and any other lookup, is stale.
+A later part of a redirected peer read on UP0 or UP1 whose count is below the
+remaining count answers wait (Later parts of redirected peer reads). A lookup
+that finds a quarantined entry, and any other lookup, is stale.
 
 A hit locks the entry until the completion closes. The update is computed at
 the lookup from the completion alone. The completion carries ``4 * Length -
@@ -169,7 +173,11 @@ Either releases the lock unless the same ingress holds the entry again.
 Two lookups of the upstream table that meet the same entry in one cycle are
 ordered by port: UP0 first, then UP1, then the shared port. The later ones
 answer wait. Lookups and updates of one key are therefore serialized, and two
-completions of one request never both pass.
+completions of one request never both pass. A lookup of a peer's completion
+with Successful Completion status that finds a remaining count above its byte
+count takes nothing from the later ports. It can pass only on holds of its own
+ingress, which keep the entry locked, and it would otherwise keep out an
+earlier part on the other ingress for as long as both ask again in step.
 
 Holds of one ingress
 --------------------
@@ -252,6 +260,73 @@ A contained slot and a slot whose link is down drain their queues, and a
 drained completion commits with drop, so a wait for it always ends. A part
 that waits stops its ingress like any wait, until the parts ahead of it have
 been sent.
+
+Later parts of redirected peer reads
+------------------------------------
+
+With ACS P2P Request Redirect and P2P Completion Redirect set, the parts of a
+peer read go up on the completer's path, and the host turns each part back
+down on the link it came up on. When the completer is moved between UP0 and
+UP1 (a failback, a directed MOVE or a failover of its path) between two parts,
+the later parts go up on the other port. The host keeps no order across its
+two links, so a later part can come back first.
+
+A completion is a peer's when the bus of its Completer ID lies between the
+secondary and subordinate bus numbers of the upstream bridge. The tracker
+registers the two bus numbers from the configuration space, and a secondary
+bus of 0 makes no completion a peer's. The bus is compared in cycle 0.
+
+A lookup on UP0 or UP1 of a peer's completion with Successful Completion
+status answers wait when it meets a live entry of its key that is unlocked,
+owes no copy and has a remaining count above the completion's byte count. The
+part then waits for the earlier parts of its read. The wait ends in one of
+three ways:
+
+* The earlier parts close good and leave toward the requester. The part then
+  meets its own byte count and hits, once the parts of its key queued behind
+  the other ingress have left (Order across the upstream ingresses).
+* The entry leaves the live state. A re-issue or write-off of its request by
+  the failover engine, a quarantine and a free all end the wait, and the part
+  is stale.
+* The ingress has waited this way for ``CS_ORT_XWAIT`` (4,096) cycles. The part
+  is stale and counted on ``ort_stale_count``. This is also the outcome when
+  the host never returns the earlier parts.
+
+Each upstream ingress has one cycle counter. It starts with the first wait of
+this kind and runs until a lookup of that ingress is answered otherwise, with
+a hit, as stale or with another kind of wait, which clears it. The two lookups
+forced to wait behind a wait (Ingress protocol) and a lookup that meets a full
+hold queue leave it running. A part compared 4,096 cycles or more after its
+first wait is stale. The ingress presents the waiting part again every few
+cycles, so the part is dropped within a few cycles of the bound.
+
+Host completions (a Completer ID outside the range), other statuses, lookups
+on the shared port of the slots and lookups that meet a remaining count at or
+below their byte count are answered as before. A survivor's host completion
+that meets the tracker while a part of its read received on the dead path has
+not left is therefore still stale. A peer's part in that case waits. It
+passes when the dead path's part leaves, and is stale once the failover walk
+re-issues the read or at the bound.
+
+Two upstream ingresses cannot wait on each other this way while the host
+returns the parts of each link in the order it received them, because the
+waiting part went up after the move and the part it waits for went up before
+it. The cycle bound ends a wait in any case. An earlier part that the host
+returns on the same port behind the later one, as it can after a failover of
+the completer's path, cannot pass the waiting part, so the later part is stale
+at the bound and the read stays incomplete. A cut-through part waits before it
+is linked, so none of it has left the ingress.
+
+A waiting part stops its upstream ingress like any wait. Every TLP behind it
+on that port waits for as long as the host takes to return the earlier parts
+on the other port, at most 4,096 cycles (10.24 us).
+
+=====================  =====  ======  ==============================================
+signal                 dir    width   meaning
+=====================  =====  ======  ==============================================
+cfg_ort_sec_bus        in     8       secondary bus number of the upstream bridge
+cfg_ort_sub_bus        in     8       subordinate bus number of the upstream bridge
+=====================  =====  ======  ==============================================
 
 Ingress protocol
 ----------------
@@ -581,7 +656,8 @@ found through the shared port of the slots is not held against parts queued
 on the upstream ingresses, which can meet only when the ACS redirect settings
 change while a peer read is outstanding. A waiting part stops every TLP behind
 it on its ingress, for as long as the requester's egress takes to send the
-parts ahead of it.
+parts ahead of it, or for up to 4,096 cycles when it is a later part of a
+redirected peer read that waits for the host to return the earlier parts.
 
 A directed move or failover that rewrites many entries to one path can leave
 that path's own allocation region short, as described above. Quarantined

@@ -122,7 +122,8 @@ module cs_ort_tbl_chk #(
 endmodule
 
 module cs_ort_chk #(
-    parameter integer NUM_SLOTS = 8
+    parameter integer NUM_SLOTS = 8,
+    parameter integer XWAIT = 4096
 ) (
     input logic                        clk,
     input logic                        rst_n,
@@ -139,7 +140,10 @@ module cs_ort_chk #(
     input logic [       NUM_SLOTS+1:0] pend_empty,
     input logic [       NUM_SLOTS+1:0] cl_valid,
     input logic [       NUM_SLOTS+1:0] cl_good,
-    input logic [(NUM_SLOTS+2)*10-1:0] cl_idx
+    input logic [(NUM_SLOTS+2)*10-1:0] cl_idx,
+    input logic [       NUM_SLOTS+1:0] lk_valid_p1,
+    input logic [       NUM_SLOTS+1:0] dec_block,
+    input logic [                 1:0] xw_wait
 );
 
   // checks start one clock edge after an edge that saw the reset low. By then
@@ -200,6 +204,37 @@ module cs_ort_chk #(
       assert property (@(posedge clk) disable iff (!rst_n || !$sampled(reset_seen))
           ort_ing_lk_last[g] |-> ort_ing_lk_hit[g]);
     end
+
+    // A later peer part stops waiting for its earlier parts XWAIT cycles
+    // after its first wait, counted from its compare cycle until a lookup of
+    // the ingress is answered otherwise.
+    for (g = 0; g < 2; g = g + 1) begin : g_xwait
+      logic        run_q;
+      logic [15:0] age_q;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          run_q <= 1'b0;
+          age_q <= '0;
+        end else if (lk_valid_p1[g] && !dec_block[g] && !xw_wait[g]) begin
+          run_q <= 1'b0;
+          age_q <= '0;
+        end else if (xw_wait[g] && !run_q) begin
+          run_q <= 1'b1;
+          age_q <= 16'd1;
+        end else if (run_q && !(&age_q)) begin
+          age_q <= age_q + 16'd1;
+        end
+      end
+
+      a_xwait_bound :
+      assert property (@(posedge clk) disable iff (!rst_n || !$sampled(reset_seen))
+          xw_wait[g] && run_q |-> age_q < 16'(XWAIT));
+
+      a_xwait_answer :
+      assert property (@(posedge clk) disable iff (!rst_n || !$sampled(reset_seen))
+          xw_wait[g] |=> ort_ing_lk_wait[g]);
+    end
   endgenerate
 
 endmodule
@@ -237,7 +272,8 @@ bind cs_ort_tbl cs_ort_tbl_chk #(
 );
 
 bind cs_ort cs_ort_chk #(
-    .NUM_SLOTS(NUM_SLOTS)
+    .NUM_SLOTS(NUM_SLOTS),
+    .XWAIT    (CS_ORT_XWAIT)
 ) u_cs_ort_chk (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -254,7 +290,10 @@ bind cs_ort cs_ort_chk #(
     .pend_empty      (pend_empty),
     .cl_valid        (cl_valid),
     .cl_good         (cl_good),
-    .cl_idx          (cl_idx)
+    .cl_idx          (cl_idx),
+    .lk_valid_p1     (lk_valid_p1),
+    .dec_block       (dec_block),
+    .xw_wait         (xw_wait)
 );
 
 module cs_ort_ord_chk #(
@@ -327,6 +366,8 @@ module cs_ort_tbl_lock_chk #(
     input logic [      NLK-1:0] tbl_lk_locked,
     input logic [      NLK-1:0] tbl_lk_taken,
     input logic [      NLK-1:0] tbl_lk_quar,
+    input logic [      NLK-1:0] tbl_lk_yield,
+    input logic [      NLK-1:0] tbl_lk_above,
     input logic [NLK*IDX_W-1:0] tbl_lk_idx,
     input logic [NLK*KEY_W-1:0] tbl_lk_key,
     input logic [      NCL-1:0] tbl_cl_valid,
@@ -410,10 +451,13 @@ module cs_ort_tbl_lock_chk #(
           tbl_lk_hit[p] && !tbl_lk_quar[p] |-> tbl_keyv_q[entry] && !tbl_quar[entry] &&
           tbl_key_q[entry] == tbl_lk_key[p*KEY_W+:KEY_W]);
 
+      // a later peer part that cannot pass on the remaining count takes
+      // nothing from the higher ports
       if (p > 0) begin : g_later
         a_taken_told :
         assert property (@(posedge clk) disable iff (!rst_n || !$sampled(reset_seen))
-            tbl_lk_hit[p] && tbl_lk_hit[0] && tbl_lk_idx[0+:IDX_W] == entry |-> tbl_lk_taken[p]);
+            tbl_lk_hit[p] && tbl_lk_hit[0] && !(tbl_lk_yield[0] && tbl_lk_above[0]) &&
+            tbl_lk_idx[0+:IDX_W] == entry |-> tbl_lk_taken[p]);
       end
     end
   endgenerate

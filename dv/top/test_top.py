@@ -155,8 +155,8 @@ assert not unknown, f"not a top-level test: {sorted(unknown)}"
 # by name or by (build, name); doc/known_issues.rst gives the reasons
 KNOWN_FAILING = {
     "reflected_split_completion_across_return":
-        "a later part of a redirected peer read that returns first on the other upstream port is dropped "
-        "as stale (doc/known_issues.rst, cs_ort)",
+        "the reference model drops as stale the later part of a redirected peer read that the switch holds "
+        "until the earlier part has left (doc/known_issues.rst, cs_ort)",
 }
 
 

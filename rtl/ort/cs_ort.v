@@ -37,6 +37,8 @@ module cs_ort #(
     ing_ort_ln_bad_idx,
     xb_ort_commit_valid,
     xb_ort_commit_idx,
+    cfg_ort_sec_bus,
+    cfg_ort_sub_bus,
     ort_stale_count,
     fo_ort_walk_en,
     fo_ort_walk_path,
@@ -83,6 +85,7 @@ module cs_ort #(
   `include "cs_tlp.vh"
   `include "cs_ort.vh"
   `include "cs_fover.vh"
+  `include "cs_cfg.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer NP = NUM_SLOTS + 2;
@@ -100,6 +103,8 @@ module cs_ort #(
   localparam integer FO_CHK = CS_FO_CHK_N;
   localparam integer NS = NUM_SLOTS + 3;
   localparam integer DIW = CS_DESC_IDX_W;
+  localparam integer XWAIT_W = $clog2(CS_ORT_XWAIT);
+  localparam integer XWAIT_LAST = CS_ORT_XWAIT - 1;
 
   input wire clk;
   input wire rst_n;
@@ -146,6 +151,9 @@ module cs_ort #(
   input wire [CS_NUM_UP*DIW-1:0] ing_ort_ln_bad_idx;
   input wire [CS_NUM_UP*NS-1:0] xb_ort_commit_valid;
   input wire [CS_NUM_UP*NS*DIW-1:0] xb_ort_commit_idx;
+  // bus range below the upstream bridge, secondary to subordinate
+  input wire [CS_BR_BUS_W-1:0] cfg_ort_sec_bus;
+  input wire [CS_BR_BUS_W-1:0] cfg_ort_sub_bus;
   // stale completions, per ingress
   output wire [NP*CS_ORT_STALE_CNT_W-1:0] ort_stale_count;
   // failover walk over one path of the upstream table
@@ -222,6 +230,9 @@ module cs_ort #(
   wire    [             UP_LK-1:0] up_taken;
   wire    [             UP_LK-1:0] up_quar;
   wire    [             UP_LK-1:0] up_copy;
+  /* verilator lint_off UNUSEDSIGNAL */  // the shared port has no wait of this kind
+  wire    [             UP_LK-1:0] up_above;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg     [                   1:0] up_late;
   wire    [         UP_LK*UPW-1:0] up_idx;
   reg     [             UP_LK-1:0] up_grant;
@@ -237,6 +248,7 @@ module cs_ort #(
   wire    [         NUM_SLOTS-1:0] ds_taken;
   wire    [         NUM_SLOTS-1:0] ds_quar;
   wire    [         NUM_SLOTS-1:0] ds_copy;
+  wire    [         NUM_SLOTS-1:0] ds_above;
   /* verilator lint_on UNUSEDSIGNAL */
   wire    [     NUM_SLOTS*DSW-1:0] ds_idx;
   reg     [         NUM_SLOTS-1:0] ds_grant;
@@ -270,6 +282,18 @@ module cs_ort #(
 
   // parts of the key still queued behind the other upstream ingress
   wire    [         CS_NUM_UP-1:0] up_behind;
+
+  // later parts of redirected peer reads waiting for the earlier ones
+  reg     [       CS_BR_BUS_W-1:0] usp_sec_q;
+  reg     [       CS_BR_BUS_W-1:0] usp_sub_q;
+  reg     [         CS_NUM_UP-1:0] lk_peer_p1;
+  reg     [         CS_NUM_UP-1:0] xw_cand;
+  reg     [         CS_NUM_UP-1:0] xw_wait;
+  reg     [         CS_NUM_UP-1:0] xw_seen_q;
+  reg     [         CS_NUM_UP-1:0] xw_end_q;
+  reg     [         CS_NUM_UP-1:0] xw_run_q;
+  reg     [           XWAIT_W-1:0] xw_count_q       [0:CS_NUM_UP-1];
+  wire    [         CS_NUM_UP-1:0] xw_full;
 
   // secondary locks in the upstream table, one per slot
   reg     [         NUM_SLOTS-1:0] sec_busy_q;
@@ -338,6 +362,29 @@ module cs_ort #(
     end
   end
 
+  // A completion whose completer sits below the upstream bridge is a peer's,
+  // turned back by the host. The compare is made in cycle 0 to keep it out
+  // of the table compare.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      usp_sec_q <= {CS_BR_BUS_W{1'b0}};
+      usp_sub_q <= {CS_BR_BUS_W{1'b0}};
+    end else begin
+      usp_sec_q <= cfg_ort_sec_bus;
+      usp_sub_q <= cfg_ort_sub_bus;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (k = 0; k < CS_NUM_UP; k = k + 1) begin
+      if (ing_ort_lk_valid[k]) begin
+        lk_peer_p1[k] <= (usp_sec_q != {CS_BR_BUS_W{1'b0}}) &&
+            (ing_ort_lk_hdr[k*CHDR_W+32+CS_C1_CID_LSB+8+:CS_BR_BUS_W] >= usp_sec_q) &&
+            (ing_ort_lk_hdr[k*CHDR_W+32+CS_C1_CID_LSB+8+:CS_BR_BUS_W] <= usp_sub_q);
+      end
+    end
+  end
+
   genvar g;
   generate
     for (g = 0; g < NP; g = g + 1) begin : g_fields
@@ -391,6 +438,50 @@ module cs_ort #(
     end
   end
 
+  // A later part of a redirected peer read that comes up ahead of its
+  // earlier parts on the other upstream port waits for them, at most
+  // CS_ORT_XWAIT cycles in all.
+  always @* begin
+    for (k = 0; k < CS_NUM_UP; k = k + 1) begin
+      xw_cand[k] = lk_valid_p1[k] && lk_peer_p1[k] && !lk_any[k] && !own_hold[k] && up_hit[k] &&
+          up_above[k] && !up_copy[k] && !up_locked[k] && !up_taken[k] && !up_behind[k] &&
+          !dec_block[k];
+      xw_wait[k] = xw_cand[k] && !xw_full[k];
+    end
+  end
+
+  // The count runs from the first wait of this kind until a lookup of the
+  // ingress answers anything else. The two lookups forced to wait behind a
+  // wait, and a full hold queue, leave it running. Its events are registered
+  // to keep the count off the compare, and the two forced waits cover the
+  // cycle it starts late.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xw_seen_q <= {CS_NUM_UP{1'b0}};
+      xw_end_q  <= {CS_NUM_UP{1'b0}};
+      xw_run_q  <= {CS_NUM_UP{1'b0}};
+      for (k = 0; k < CS_NUM_UP; k = k + 1) xw_count_q[k] <= {XWAIT_W{1'b0}};
+    end else begin
+      xw_seen_q <= xw_wait;
+      xw_end_q  <= lk_valid_p1[CS_NUM_UP-1:0] & ~dec_block[CS_NUM_UP-1:0] & ~xw_wait;
+      for (k = 0; k < CS_NUM_UP; k = k + 1) begin
+        if (xw_end_q[k]) begin
+          xw_run_q[k]   <= 1'b0;
+          xw_count_q[k] <= {XWAIT_W{1'b0}};
+        end else if (xw_seen_q[k] || xw_run_q[k]) begin
+          xw_run_q[k] <= 1'b1;
+          if (!xw_full[k]) xw_count_q[k] <= xw_count_q[k] + 1'b1;
+        end
+      end
+    end
+  end
+
+  generate
+    for (g = 0; g < CS_NUM_UP; g = g + 1) begin : g_xwait
+      assign xw_full[g] = xw_count_q[g] == XWAIT_LAST[XWAIT_W-1:0];
+    end
+  endgenerate
+
   // decisions of the compare stage
   always @* begin
     dec_grant = {NP{1'b0}};
@@ -408,7 +499,7 @@ module cs_ort #(
         dec_grant[k] = lk_valid_p1[k] && up_hit[k] && up_ok[k] && !up_locked[k] && !up_taken[k] &&
             !up_behind[k] && !dec_block[k];
         dec_wait[k] = lk_valid_p1[k] && ((up_hit[k] && (up_locked[k] || up_taken[k] ||
-            up_behind[k])) || dec_block[k]);
+            up_behind[k])) || dec_block[k] || xw_wait[k]);
       end
       dec_idx[k*UPW+:UPW] = up_idx[k*UPW+:UPW];
       up_grant[k] = dec_grant[k];
@@ -739,12 +830,14 @@ module cs_ort #(
       .tbl_lk_key    ({sh_key_p1, lk_key[0+:2*CS_KEY_W]}),
       .tbl_lk_bcnt   ({sh_bcnt_p1, lk_bcnt[0+:2*CS_BCNT_W]}),
       .tbl_lk_any    ({sh_any_p1, lk_any[1:0]}),
+      .tbl_lk_yield  ({1'b0, lk_peer_p1 & ~lk_any[1:0]}),
       .tbl_lk_hit    (up_hit),
       .tbl_lk_ok     (up_ok),
       .tbl_lk_locked (up_locked),
       .tbl_lk_taken  (up_taken),
       .tbl_lk_quar   (up_quar),
       .tbl_lk_copy   (up_copy),
+      .tbl_lk_above  (up_above),
       .tbl_lk_late   ({1'b0, up_late}),
       .tbl_lk_idx    (up_idx),
       .tbl_lk_grant  (up_grant),
@@ -832,12 +925,14 @@ module cs_ort #(
           .tbl_lk_key    (lk_key[(2+g)*CS_KEY_W+:CS_KEY_W]),
           .tbl_lk_bcnt   (lk_bcnt[(2+g)*CS_BCNT_W+:CS_BCNT_W]),
           .tbl_lk_any    (lk_any[2+g]),
+          .tbl_lk_yield  (1'b0),
           .tbl_lk_hit    (ds_hit[g]),
           .tbl_lk_ok     (ds_ok[g]),
           .tbl_lk_locked (ds_locked[g]),
           .tbl_lk_taken  (ds_taken[g]),
           .tbl_lk_quar   (ds_quar[g]),
           .tbl_lk_copy   (ds_copy[g]),
+          .tbl_lk_above  (ds_above[g]),
           .tbl_lk_late   (1'b0),
           .tbl_lk_idx    (ds_idx[g*DSW+:DSW]),
           .tbl_lk_grant  (ds_grant[g]),

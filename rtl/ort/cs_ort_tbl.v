@@ -33,12 +33,14 @@ module cs_ort_tbl #(
     input  wire [   NLK*KEY_W-1:0] tbl_lk_key,
     input  wire [  NLK*BCNT_W-1:0] tbl_lk_bcnt,
     input  wire [         NLK-1:0] tbl_lk_any,
+    input  wire [         NLK-1:0] tbl_lk_yield,
     output reg  [         NLK-1:0] tbl_lk_hit,
     output reg  [         NLK-1:0] tbl_lk_ok,
     output reg  [         NLK-1:0] tbl_lk_locked,
     output reg  [         NLK-1:0] tbl_lk_taken,
     output reg  [         NLK-1:0] tbl_lk_quar,
     output reg  [         NLK-1:0] tbl_lk_copy,
+    output reg  [         NLK-1:0] tbl_lk_above,
     /* verilator lint_off UNUSEDSIGNAL */  // only the upstream table quarantines
     input  wire [         NLK-1:0] tbl_lk_late,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -281,6 +283,7 @@ module cs_ort_tbl #(
     tbl_lk_taken = {NLK{1'b0}};
     tbl_lk_quar = {NLK{1'b0}};
     tbl_lk_copy = {NLK{1'b0}};
+    tbl_lk_above = {NLK{1'b0}};
     tbl_lk_idx = {NLK * IDX_W{1'b0}};
     for (p = 0; p < NLK; p = p + 1) begin
       tbl_quar_idx = {IDX_W{1'b0}};
@@ -293,6 +296,7 @@ module cs_ort_tbl #(
           if (tbl_lock_q[i]) tbl_lk_locked[p] = 1'b1;
           if (tbl_copy[i]) tbl_lk_copy[p] = 1'b1;
           if (tbl_rem_q[i] == tbl_lk_bcnt[p*BCNT_W+:BCNT_W]) tbl_lk_ok[p] = 1'b1;
+          if (tbl_rem_q[i] > tbl_lk_bcnt[p*BCNT_W+:BCNT_W]) tbl_lk_above[p] = 1'b1;
         end
         if (tbl_key_eq && tbl_quar[i]) begin
           tbl_lk_quar[p] = 1'b1;
@@ -308,21 +312,29 @@ module cs_ort_tbl #(
         tbl_lk_hit[p] = 1'b1;
         tbl_lk_copy[p] = 1'b1;
         tbl_lk_ok[p] = 1'b0;
+        tbl_lk_above[p] = 1'b0;
         tbl_lk_idx[p*IDX_W+:IDX_W] = tbl_quar_idx;
       end
       for (c = 0; c < NCL; c = c + 1) begin
         if (tbl_cl_valid[c] && tbl_cl_idx[c*IDX_W+:IDX_W] == tbl_lk_idx[p*IDX_W+:IDX_W]) begin
           if (!tbl_cl_keep[c]) tbl_lk_locked[p] = 1'b0;
           if (tbl_cl_good[c] && tbl_cl_last[c]) tbl_lk_hit[p] = 1'b0;
-          if (tbl_cl_good[c] && !tbl_cl_last[c])
+          if (tbl_cl_good[c] && !tbl_cl_last[c]) begin
             tbl_lk_ok[p] = tbl_lk_any[p] ||
                 (tbl_cl_bcnt[c*BCNT_W+:BCNT_W] == tbl_lk_bcnt[p*BCNT_W+:BCNT_W]);
+            tbl_lk_above[p] = tbl_cl_bcnt[c*BCNT_W+:BCNT_W] > tbl_lk_bcnt[p*BCNT_W+:BCNT_W];
+          end
         end
       end
       if (!tbl_lk_valid[p]) tbl_lk_hit[p] = 1'b0;
-      // the lower port takes an entry that two ports meet in one cycle
+      // The lower port takes an entry that two ports meet in one cycle. A
+      // lookup that yields, with a remaining count above its byte count,
+      // passes only on holds of its own, which keep the entry locked, so it
+      // takes nothing. Otherwise it would keep out a part that can pass for
+      // as long as the two ports ask again in step.
       for (q = 0; q < p; q = q + 1) begin
-        if (tbl_lk_hit[q] && tbl_lk_idx[q*IDX_W+:IDX_W] == tbl_lk_idx[p*IDX_W+:IDX_W])
+        if (tbl_lk_hit[q] && !(tbl_lk_yield[q] && tbl_lk_above[q]) &&
+            tbl_lk_idx[q*IDX_W+:IDX_W] == tbl_lk_idx[p*IDX_W+:IDX_W])
           tbl_lk_taken[p] = 1'b1;
       end
     end

@@ -8,6 +8,8 @@ from unit.ort.ort_model import (
     UP_PER_PATH, cpl_fields, request_kind)
 
 PEND_DEPTH = 8
+# cycles a later part of a redirected peer read waits for its earlier parts
+XWAIT = 4096
 UPW = 10
 DSW = 7
 DESC_W = 8
@@ -43,6 +45,8 @@ class OrtBench:
         self.walk_bad = set()
         # DL_Active of UP0 and UP1
         self.path_up = 0
+        # secondary and subordinate bus of the upstream bridge
+        self.bus_range = (0, 0)
         self.reset_model()
         self.clear_drives()
 
@@ -66,6 +70,9 @@ class OrtBench:
         # by descriptor index
         self.queued = [{}, {}]
         self.freed_now = [0] * self.slots
+        # decision cycle of the first wait of a later peer part, per upstream
+        # ingress
+        self.xwait_from = [None, None]
 
     def table(self, port):
         return self.up if port < 2 else self.ds[port - 2]
@@ -128,6 +135,8 @@ class OrtBench:
         dut.fo_ort_cp_valid.value = walk.get("cp_valid", 0)
         dut.fo_ort_cp_idx.value = walk.get("cp_idx", 0)
         dut.dll_ort_active.value = self.path_up
+        dut.cfg_ort_sec_bus.value = self.bus_range[0]
+        dut.cfg_ort_sub_bus.value = self.bus_range[1]
         # a key alone is a poll, a (key, entry) pair the check of a new request
         checks = len(dut.egr_ort_qk_valid)
         asked = [self.d_qk.get(e) for e in range(checks)]
@@ -235,6 +244,21 @@ class OrtBench:
             if port in links and links[port][2]:
                 self.queued[port][links[port][0]] = cpl_fields(links[port][1])["key"]
 
+    def peer(self, cpl):
+        """The completer of a completion sits below the upstream bridge."""
+        sec, sub = self.bus_range
+        return sec != 0 and sec <= cpl["cid"] >> 8 <= sub
+
+    def later_part(self, port, cpl, entry):
+        """A later part of a redirected peer read, ahead of the earlier parts
+        on the other upstream ingress, waits for them up to XWAIT cycles."""
+        if port >= 2 or entry is None or not self.peer(cpl) or cpl["status"] != CPL_SC:
+            return False
+        if entry.locked or entry.copied or entry.remaining <= cpl["bcnt"]:
+            return False
+        first = self.xwait_from[port]
+        return first is None or self.cycle - first < XWAIT
+
     def head_void(self, port):
         """The oldest hold of the port was voided by a bad close before it."""
         if not self.pend[port]:
@@ -331,17 +355,29 @@ class OrtBench:
             conflict = False
             if port < 2 and found is not None:
                 conflict = found.idx in matched_up
-                matched_up.add(found.idx)
+                # a later peer part that cannot pass on the remaining count
+                # leaves the entry to the other port
+                if not (self.peer(cpl) and cpl["status"] == CPL_SC and found.remaining > cpl["bcnt"]):
+                    matched_up.add(found.idx)
             behind = port < 2 and found is not None and self._behind(port, cpl["key"], links)
             if forced or full or conflict or behind:
                 self.check(answer == "wait", f"port {port}: expected wait (forced {forced}, "
                            f"full {full}, conflict {conflict}, behind {behind}), got {answer}")
+                if port < 2 and not (forced or full):
+                    self.xwait_from[port] = None
                 self.real_wait[port] = [answer == "wait" and not forced,
                                         self.real_wait[port][0]]
                 self.answers.append((port, "wait"))
                 self.last_answers[port] = "wait"
                 continue
             result, entry = table.lookup(cpl, port, self.cycle)
+            if port < 2:
+                if result == "stale" and self.later_part(port, cpl, found):
+                    result = "wait"
+                    if self.xwait_from[port] is None:
+                        self.xwait_from[port] = self.cycle
+                else:
+                    self.xwait_from[port] = None
             void = result == "void"
             if void:
                 result = "hit"

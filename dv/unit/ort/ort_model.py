@@ -185,6 +185,8 @@ class Entry:
         self.sent = False
         # a write-off is never walked again, whatever happens to its path
         self.written_off = False
+        # a re-issue or write-off owes a completion beside the request's own
+        self.copied = False
 
     @property
     def locked(self):

@@ -524,6 +524,7 @@ async def mark_copy(bench, idx, path=None):
     """The failover engine's mark of one more copy, with the path rewrite of a
     re-issue."""
     bench.d_walk = {"cp_valid": 1, "cp_idx": idx}
+    bench.up.slots[idx].copied = True
     if path is not None:
         bench.d_walk.update(rw_valid=1, rw_idx=idx, rw_path=path)
         bench.up.slots[idx].path = path
@@ -1618,5 +1619,310 @@ async def reissue_beside_new_request(dut):
     bench.commit(UP1, last, new_hdr)
     await bench.tick()
     await answer_read(bench, UP1, new_hdr)
+    await bench.check_state()
+    finish(bench)
+
+
+# bus range below the upstream bridge in the peer tests, and completers on
+# either side of it
+BUS_RANGE = (2, 9)
+PEER_CID = 0x0400
+HOST_CID = 0x0000
+RETRY = 3
+
+
+def from_completer(hdr, cid):
+    """A completion header with another Completer ID."""
+    return hdr & ~(0xFFFF << 48) | cid << 48
+
+
+class UpIngress:
+    """An upstream ingress that presents its completions in order, up to
+    `window` lookups in flight, like the ingress's lookup pipeline. After a
+    wait it drops the lookups behind the waiting one and presents it again
+    once they have answered, `retry` cycles after the wait at the earliest.
+    A hit closes good `lag` cycles after its answer, is linked to the queues
+    in the cycle of its close and leaves its egress `leave` cycles later."""
+
+    def __init__(self, bench, port, parts, start=0, window=1, retry=RETRY, lag=4, leave=20):
+        self.bench = bench
+        self.port = port
+        self.parts = list(parts)
+        self.window = window
+        self.retry = retry
+        self.lag = lag
+        self.leave_lag = leave
+        self.step = 0
+        self.paused = False
+        self.due = start
+        self.issued = 0
+        self.in_flight = []
+        self.dropped = set()
+        self.answers = []
+        self.waits = 0
+        self.first_wait = None
+        self.closes = []
+        self.leaves = []
+        self.desc = 16 * (port + 1)
+
+    @property
+    def done(self):
+        return (self.issued == len(self.parts) and not self.in_flight and not self.closes
+                and not self.leaves)
+
+    def drive(self):
+        bench = self.bench
+        if self.closes and self.closes[0][0] <= self.step:
+            _, hdr = self.closes.pop(0)
+            bench.close(self.port, True)
+            bench.link(self.port, self.desc, hdr)
+            self.leaves.append((self.step + self.leave_lag, self.desc))
+            self.desc += 1
+        if self.leaves and self.leaves[0][0] <= self.step:
+            bench.leave(self.port, self.leaves.pop(0)[1], lane=DS0)
+        if (self.issued < len(self.parts) and len(self.in_flight) < self.window and self.due <= self.step
+                and not self.dropped and not self.paused):
+            bench.lookup(self.port, self.parts[self.issued])
+            self.in_flight.append(self.issued)
+            self.issued += 1
+
+    def answered(self):
+        self.step += 1
+        answer = self.bench.last_answers.get(self.port)
+        if not self.in_flight or answer is None:
+            return
+        index = self.in_flight.pop(0)
+        if index in self.dropped:
+            assert answer == "wait", f"a lookup behind a wait answered {answer}"
+            self.dropped.discard(index)
+            return
+        if answer == "wait":
+            self.waits += 1
+            if self.first_wait is None:
+                self.first_wait = self.step
+            self.dropped = set(self.in_flight)
+            self.issued = index
+            self.due = self.step + self.retry
+            return
+        self.answers.append((answer, self.step))
+        if answer == "hit":
+            self.closes.append((self.step + self.lag, self.parts[index]))
+
+
+async def run_ingresses(bench, ingresses, cycles=None, limit=10000):
+    """Step the upstream ingresses until each has answered and moved every
+    completion it holds, or for `cycles` cycles and until their lookups in
+    flight have answered."""
+    step = 0
+    for ing in ingresses:
+        ing.paused = False
+    while not all(ing.done for ing in ingresses):
+        if step == cycles:
+            for ing in ingresses:
+                ing.paused = True
+        if cycles is not None and step >= cycles and not any(ing.in_flight for ing in ingresses):
+            break
+        for ing in ingresses:
+            ing.drive()
+        await bench.tick()
+        step += 1
+        for ing in ingresses:
+            ing.answered()
+        assert step < limit, "the completions do not finish"
+    await bench.tick()
+    await bench.tick()
+    return step
+
+
+async def peer_read(bench, egress, rid, tag, length, cid=PEER_CID, size=64):
+    """A tracked read and its completion parts, from completer `cid`."""
+    hdr = mem_read(rid, tag, length, addr=0x7000)
+    idx = await commit_now(bench, egress, hdr)
+    return idx, [from_completer(part, cid) for part in completion_parts(hdr, size)]
+
+
+def stale_counts(bench):
+    counts = int(bench.dut.ort_stale_count.value)
+    return [counts >> (16 * port) & 0xFFFF for port in (UP0, UP1)]
+
+
+@cocotb.test()
+async def peer_later_part_waits(dut):
+    """A redirected peer read of 128 bytes answered in two parts, the first
+    sent up on UP1 and the second on UP0 after its completer moved. The host
+    turns the second part down UP0 first and the first part down UP1 300
+    cycles later. The second part waits at UP0's lookup until the first has
+    left toward the requester, then passes, and nothing is stale."""
+    bench = OrtBench(dut)
+    bench.bus_range = BUS_RANGE
+    await bench.start()
+    for egress in (UP0, UP1):
+        rid, tag = 0x0300 + egress, 0x011
+        _, parts = await peer_read(bench, egress, rid, tag, 32)
+        later = UpIngress(bench, UP0, [parts[1]])
+        earlier = UpIngress(bench, UP1, [parts[0]], start=300)
+        await run_ingresses(bench, [later, earlier])
+        assert earlier.answers[0][0] == "hit", earlier.answers
+        assert later.answers == [("hit", later.answers[0][1])], later.answers
+        waited = later.answers[0][1] - later.first_wait
+        dut._log.info(f"egress {egress}: the later part waited {waited} cycles in {later.waits} waits")
+        assert waited > 300 and later.answers[0][1] > earlier.answers[0][1] + earlier.leave_lag
+        assert bench.up.find(rid << 10 | tag) is None
+    assert stale_counts(bench) == [0, 0]
+    await bench.check_state()
+    finish(bench)
+
+
+@cocotb.test()
+async def peer_parts_split_one_and_two(dut):
+    """Three parts of a redirected peer read split across the upstream ports
+    by a move of the completer, 1 | 2,3 and 1,2 | 3. The parts after the move
+    come back first, the first of them waits for the parts before the move
+    that arrive 200 cycles later on the other port, and all three pass in
+    order."""
+    bench = OrtBench(dut)
+    bench.bus_range = BUS_RANGE
+    await bench.start()
+    for cut, tag in ((1, 0x021), (2, 0x022)):
+        rid = 0x0310
+        _, parts = await peer_read(bench, UP1, rid, tag, 48)
+        after = UpIngress(bench, UP0, parts[cut:])
+        before = UpIngress(bench, UP1, parts[:cut], start=200)
+        await run_ingresses(bench, [after, before])
+        assert [a for a, _ in before.answers] == ["hit"] * cut, before.answers
+        assert [a for a, _ in after.answers] == ["hit"] * (3 - cut), after.answers
+        assert after.answers[0][1] > before.answers[-1][1] + before.leave_lag
+        assert after.first_wait is not None and after.first_wait < 10
+        assert bench.up.find(rid << 10 | tag) is None
+    assert stale_counts(bench) == [0, 0]
+    await bench.check_state()
+    finish(bench)
+
+
+@cocotb.test()
+async def host_later_part_stale(dut):
+    """The same shape from a completer that is not below the upstream bridge
+    (the host's bus 0, and a bus above the subordinate bus), and a peer's
+    completer while no bus range is set: the later part is stale at once, as
+    it always was, and the first part then passes alone."""
+    bench = OrtBench(dut)
+    bench.bus_range = BUS_RANGE
+    await bench.start()
+    cases = ((HOST_CID, BUS_RANGE, 0x031), ((BUS_RANGE[1] + 1) << 8, BUS_RANGE, 0x032),
+             (PEER_CID, (0, 0), 0x033))
+    for n, (cid, bus_range, tag) in enumerate(cases):
+        bench.bus_range = bus_range
+        rid = 0x0320
+        _, parts = await peer_read(bench, UP0, rid, tag, 32, cid=cid)
+        later = UpIngress(bench, UP0, [parts[1]])
+        earlier = UpIngress(bench, UP1, [parts[0]], start=300)
+        await run_ingresses(bench, [later, earlier])
+        assert later.answers[0][0] == "stale" and later.waits == 0, later.answers
+        assert later.answers[0][1] == 2, later.answers
+        assert earlier.answers[0][0] == "hit"
+        entry = bench.up.find(rid << 10 | tag)
+        assert entry is not None and entry.remaining == 64
+        assert stale_counts(bench) == [n + 1, 0]
+    await bench.check_state()
+    finish(bench)
+
+
+@cocotb.test()
+async def peer_later_part_wait_bound(dut):
+    """A later part whose earlier part the host never returns waits 4096
+    cycles and is then stale. The ingress keeps three lookups in flight, so
+    the two behind each wait are forced to wait, which leaves the count
+    running. The next completions on that ingress pass at once, and the
+    count starts again for the next later part."""
+    bench = OrtBench(dut)
+    bench.bus_range = BUS_RANGE
+    await bench.start()
+    rid = 0x0330
+    _, parts = await peer_read(bench, UP1, rid, 0x041, 32)
+    _, others = await peer_read(bench, UP0, rid, 0x042, 32)
+    _, thirds = await peer_read(bench, UP0, rid, 0x043, 32)
+    later = UpIngress(bench, UP1, [parts[1], others[0], others[1], thirds[1]], window=3, retry=1)
+    await run_ingresses(bench, [later])
+    assert [a for a, _ in later.answers] == ["stale", "hit", "hit", "stale"], later.answers
+    first_stale = later.answers[0][1] - later.first_wait
+    dut._log.info(f"stale {first_stale} cycles after the first wait, {later.waits} waits in all")
+    assert 4096 <= first_stale <= 4096 + 3, first_stale
+    second_stale = later.answers[3][1] - later.answers[2][1]
+    assert 4096 <= second_stale <= 4096 + 4, second_stale
+    assert stale_counts(bench) == [0, 2]
+    entry = bench.up.find(rid << 10 | 0x041)
+    assert entry is not None and entry.remaining == 128
+    await bench.check_state()
+    finish(bench)
+
+
+@cocotb.test()
+async def peer_wait_ended_by_walk(dut):
+    """A later part waits while its entry is live. A failover walk that
+    re-issues the read, a write-off whose Completer Abort quarantines the key,
+    and a completion with another status that ends the read each end the
+    wait, and the part is then stale."""
+    bench = OrtBench(dut)
+    bench.bus_range = BUS_RANGE
+    bench.set_path_up(0b11)
+    await bench.start()
+    rid = 0x0340
+
+    # re-issued by the walk of UP1 after UP1 went down
+    idx, parts = await peer_read(bench, UP1, rid, 0x051, 32)
+    later = UpIngress(bench, UP0, [parts[1]])
+    await run_ingresses(bench, [later], cycles=100)
+    assert later.waits >= 15 and not later.answers
+    bench.set_path_up(0b01)
+    seen = await bench.walk_path(1)
+    assert idx in seen
+    await mark_copy(bench, idx, path=0)
+    await run_ingresses(bench, [later])
+    assert later.answers[0][0] == "stale", later.answers
+
+    # written off, the Completer Abort quarantines the key
+    idx, parts = await peer_read(bench, UP0, rid, 0x052, 32)
+    later = UpIngress(bench, UP1, [parts[1]])
+    await run_ingresses(bench, [later], cycles=100)
+    assert later.waits >= 15 and not later.answers
+    await mark_copy(bench, idx)
+    await pass_cpl(bench, UP0, completion_header(rid, 0x052, 128, 0, CPL_CA))
+    await run_ingresses(bench, [later])
+    assert later.answers[0][0] == "stale", later.answers
+
+    # ended by an Unsupported Request from the completer
+    _, parts = await peer_read(bench, UP0, rid, 0x053, 32)
+    later = UpIngress(bench, UP1, [parts[1]])
+    ending = UpIngress(bench, UP0, [from_completer(completion_header(rid, 0x053, 128, 0, CPL_UR), PEER_CID)],
+                       start=150)
+    await run_ingresses(bench, [later, ending])
+    assert ending.answers[0][0] == "hit" and later.answers[0][0] == "stale", (ending.answers, later.answers)
+    assert later.waits >= 15
+    assert bench.up.find(rid << 10 | 0x053) is None
+    assert stale_counts(bench) == [1, 2]
+    await bench.check_state()
+    finish(bench)
+
+
+@cocotb.test()
+async def peer_part_other_status(dut):
+    """A peer's completion with a status other than Successful Completion
+    that comes up ahead of the earlier parts matches on the key alone and ends
+    the read at once, as every such completion does. The earlier part is then
+    stale."""
+    bench = OrtBench(dut)
+    bench.bus_range = BUS_RANGE
+    await bench.start()
+    rid = 0x0350
+    for status, tag in ((CPL_CA, 0x061), (CPL_UR, 0x062)):
+        _, parts = await peer_read(bench, UP0, rid, tag, 32)
+        ending = from_completer(completion_header(rid, tag, 64, 0, status, 0x40), PEER_CID)
+        later = UpIngress(bench, UP1, [ending])
+        earlier = UpIngress(bench, UP0, [parts[0]], start=100)
+        await run_ingresses(bench, [later, earlier])
+        assert later.answers[0][0] == "hit" and later.waits == 0, later.answers
+        assert earlier.answers[0][0] == "stale", earlier.answers
+        assert bench.up.find(rid << 10 | tag) is None
+    assert stale_counts(bench) == [2, 0]
     await bench.check_state()
     finish(bench)

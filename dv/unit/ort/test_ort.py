@@ -45,6 +45,12 @@ TESTS = [
     "key_check_after_rollback",
     "upstream_key_on_both_egresses",
     "reissue_beside_new_request",
+    "peer_later_part_waits",
+    "peer_parts_split_one_and_two",
+    "host_later_part_stale",
+    "peer_later_part_wait_bound",
+    "peer_wait_ended_by_walk",
+    "peer_part_other_status",
 ]
 
 
