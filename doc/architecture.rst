@@ -156,10 +156,12 @@ looked up at the ingress header: a hit locks the entry, the update is written
 when the TLP closes good, and the lock is released unchanged if it turns out
 bad. Updates in flight are forwarded to the next lookup. A completion with a
 status other than Successful Completion matches on the key alone, because it
-ends the request. Any other miss, or a byte count that does not match the
-remaining count, is a stale completion, dropped and logged. Parts of one
-request that arrive on both upstream ports keep the order in which the
-tracker counted them: a lookup on one upstream ingress waits while a
+ends the request. A later part of a redirected peer read that the host returns
+on one upstream port ahead of the earlier parts on the other waits at the
+lookup for them, for at most 4,096 cycles. Any other miss, or a byte count that
+does not match the remaining count, is a stale completion, dropped and logged.
+Parts of one request that arrive on both upstream ports keep the order in
+which the tracker counted them: a lookup on one upstream ingress waits while a
 completion of its key from the other is queued and has not committed at its
 egress.
 

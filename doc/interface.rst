@@ -516,6 +516,13 @@ split completions of one request received on UP0  in the order the tracker count
 and UP1                                           waits at the lookup while a part of its request
                                                   counted on the other upstream port has not left
                                                   toward the requester
+the parts of a redirected peer read (Completer    the later part waits at the tracker lookup,
+ID bus within the upstream bridge's secondary to  stopping its ingress, until the earlier parts of
+subordinate range, Successful Completion) that    its read have left toward the requester, for at
+went up on UP0 and UP1, the later part returned   most 4,096 cycles. It is dropped as stale after
+first                                             that, which is also the outcome when the host
+                                                  never returns the earlier part, and at once when
+                                                  the read is re-issued or written off meanwhile
 one received completion that fails its ECRC       dropped, and ECRC Check Failed is reported
 check and matches no outstanding request          with its header, not Unexpected Completion,
                                                   after the precedence of PCI Express Base
