@@ -326,7 +326,9 @@ Weaknesses
        is dropped as stale after 4,096 cycles and the read never completes.
        A later part that is still waiting when its requester gives the read
        up and uses the tag again meets the new request's entry and can pass
-       as a part of it.
+       as a part of it. In the same way a late part of the first copy of a
+       re-issued peer read waits like a later part of the re-issue's answer,
+       and can pass in its place.
        ``reflected_split_completion_across_return`` fails and is in
        ``KNOWN_FAILING``, because the reference model still drops the later
        part as stale while the switch delivers both parts in order. A request

@@ -277,17 +277,15 @@ registers the two bus numbers from the configuration space, and a secondary
 bus of 0 makes no completion a peer's. The bus is compared in cycle 0.
 
 A lookup on UP0 or UP1 of a peer's completion with Successful Completion
-status answers wait when it meets a live entry of its key that is unlocked,
-owes no copy and has a remaining count above the completion's byte count. The
-part then waits for the earlier parts of its read. The wait ends in one of
-three ways:
+status answers wait when it meets a live entry of its key that is unlocked
+and has a remaining count above the completion's byte count. The part then
+waits for the earlier parts of its read. The wait ends in one of three ways:
 
 * The earlier parts close good and leave toward the requester. The part then
   meets its own byte count and hits, once the parts of its key queued behind
   the other ingress have left (Order across the upstream ingresses).
-* The entry leaves the live state. A re-issue or write-off of its request by
-  the failover engine, a quarantine and a free all end the wait, and the part
-  is stale.
+* The failover engine re-issues or writes off the request while the part
+  waits, or the entry is quarantined or freed. The part is then stale.
 * The ingress has waited this way for ``CS_ORT_XWAIT`` (4,096) cycles. The part
   is stale and counted on ``ort_stale_count``. This is also the outcome when
   the host never returns the earlier parts.
@@ -298,7 +296,15 @@ a hit, as stale or with another kind of wait, which clears it. The two lookups
 forced to wait behind a wait (Ingress protocol) and a lookup that meets a full
 hold queue leave it running. A part compared 4,096 cycles or more after its
 first wait is stale. The ingress presents the waiting part again every few
-cycles, so the part is dropped within a few cycles of the bound.
+cycles, so the part is dropped within a few cycles of the bound. Each ingress
+also keeps the entry of its last lookup, and a mark on ``fo_ort_cp_valid`` of
+that entry during a wait, compared one cycle after it is presented, ends the
+wait at the next lookup.
+
+An entry that owes copies is live for this rule, so the answer to a re-issued
+read waits for its earlier parts in the same way. A late part of the first
+copy whose byte count is below the remaining count cannot be told from a
+later part of that answer, and it waits as well.
 
 Host completions (a Completer ID outside the range), other statuses, lookups
 on the shared port of the slots and lookups that meet a remaining count at or

@@ -294,6 +294,10 @@ module cs_ort #(
   reg     [         CS_NUM_UP-1:0] xw_run_q;
   reg     [           XWAIT_W-1:0] xw_count_q       [0:CS_NUM_UP-1];
   wire    [         CS_NUM_UP-1:0] xw_full;
+  reg     [               UPW-1:0] xw_idx_q         [0:CS_NUM_UP-1];
+  reg     [         CS_NUM_UP-1:0] xw_ended_q;
+  reg                              xw_cp_valid_q;
+  reg     [               UPW-1:0] xw_cp_idx_q;
 
   // secondary locks in the upstream table, one per slot
   reg     [         NUM_SLOTS-1:0] sec_busy_q;
@@ -444,9 +448,34 @@ module cs_ort #(
   always @* begin
     for (k = 0; k < CS_NUM_UP; k = k + 1) begin
       xw_cand[k] = lk_valid_p1[k] && lk_peer_p1[k] && !lk_any[k] && !own_hold[k] && up_hit[k] &&
-          up_above[k] && !up_copy[k] && !up_locked[k] && !up_taken[k] && !up_behind[k] &&
+          up_above[k] && !up_quar[k] && !up_locked[k] && !up_taken[k] && !up_behind[k] &&
           !dec_block[k];
-      xw_wait[k] = xw_cand[k] && !xw_full[k];
+      xw_wait[k] = xw_cand[k] && !xw_full[k] && !xw_ended_q[k];
+    end
+  end
+
+  // A re-issue or write-off of the waiting part's request ends its wait. A
+  // part may still wait on an entry that owes copies, because the answer to
+  // a re-issue can be split across the ports like any other.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xw_cp_valid_q <= 1'b0;
+      xw_cp_idx_q   <= {UPW{1'b0}};
+      xw_ended_q    <= {CS_NUM_UP{1'b0}};
+    end else begin
+      xw_cp_valid_q <= fo_ort_cp_valid;
+      xw_cp_idx_q   <= fo_ort_cp_idx;
+      for (k = 0; k < CS_NUM_UP; k = k + 1) begin
+        if (xw_end_q[k]) xw_ended_q[k] <= 1'b0;
+        else if (xw_cp_valid_q && xw_cp_idx_q == xw_idx_q[k] && (xw_run_q[k] || xw_seen_q[k]))
+          xw_ended_q[k] <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (k = 0; k < CS_NUM_UP; k = k + 1) begin
+      if (lk_valid_p1[k] && !dec_block[k]) xw_idx_q[k] <= up_idx[k*UPW+:UPW];
     end
   end
 

@@ -251,13 +251,20 @@ class OrtBench:
 
     def later_part(self, port, cpl, entry):
         """A later part of a redirected peer read, ahead of the earlier parts
-        on the other upstream ingress, waits for them up to XWAIT cycles."""
+        on the other upstream ingress, waits for them up to XWAIT cycles. A
+        mark of its entry presented at least two cycles before the compare
+        ends the wait once it has begun."""
         if port >= 2 or entry is None or not self.peer(cpl) or cpl["status"] != CPL_SC:
             return False
-        if entry.locked or entry.copied or entry.remaining <= cpl["bcnt"]:
+        if entry.locked or entry.remaining <= cpl["bcnt"]:
             return False
         first = self.xwait_from[port]
-        return first is None or self.cycle - first < XWAIT
+        if first is None:
+            return True
+        compare = self.cycle - 1
+        if any(first - 1 <= mark <= compare - 2 for mark in entry.marks):
+            return False
+        return self.cycle - first < XWAIT
 
     def head_void(self, port):
         """The oldest hold of the port was voided by a bad close before it."""

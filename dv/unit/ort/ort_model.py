@@ -185,8 +185,8 @@ class Entry:
         self.sent = False
         # a write-off is never walked again, whatever happens to its path
         self.written_off = False
-        # a re-issue or write-off owes a completion beside the request's own
-        self.copied = False
+        # cycles of the re-issues and write-offs that marked the entry
+        self.marks = []
 
     @property
     def locked(self):

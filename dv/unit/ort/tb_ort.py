@@ -524,7 +524,7 @@ async def mark_copy(bench, idx, path=None):
     """The failover engine's mark of one more copy, with the path rewrite of a
     re-issue."""
     bench.d_walk = {"cp_valid": 1, "cp_idx": idx}
-    bench.up.slots[idx].copied = True
+    bench.up.slots[idx].marks.append(bench.cycle)
     if path is not None:
         bench.d_walk.update(rw_valid=1, rw_idx=idx, rw_path=path)
         bench.up.slots[idx].path = path
@@ -1924,5 +1924,40 @@ async def peer_part_other_status(dut):
         assert earlier.answers[0][0] == "stale", earlier.answers
         assert bench.up.find(rid << 10 | tag) is None
     assert stale_counts(bench) == [2, 0]
+    await bench.check_state()
+    finish(bench)
+
+
+@cocotb.test()
+async def peer_part_of_reissue_waits(dut):
+    """The answer to a read that the failover walk re-issued is split across
+    the upstream ports like any other: its later part waits on the entry that
+    owes the original's answer as a copy and passes after the earlier part.
+    The entry is then quarantined, and the original's late answer is stale
+    and releases it."""
+    bench = OrtBench(dut)
+    bench.bus_range = BUS_RANGE
+    bench.set_path_up(0b11)
+    await bench.start()
+    rid, tag = 0x0360, 0x071
+    key = rid << 10 | tag
+    idx, parts = await peer_read(bench, UP0, rid, tag, 32)
+    bench.set_path_up(0b10)
+    seen = await bench.walk_path(0)
+    assert idx in seen
+    await mark_copy(bench, idx, path=1)
+    await idle(bench, 4)
+    later = UpIngress(bench, UP0, [parts[1]])
+    earlier = UpIngress(bench, UP1, [parts[0]], start=200)
+    await run_ingresses(bench, [later, earlier])
+    assert earlier.answers[0][0] == "hit" and later.answers[0][0] == "hit", (earlier.answers, later.answers)
+    assert later.waits >= 30
+    assert bench.up.find(key) is None
+    assert await held(bench, key), "the re-issued key was not quarantined"
+    late = from_completer(completion_header(rid, tag, 128, 32, CPL_SC), PEER_CID)
+    await pass_cpl(bench, UP1, late, "stale")
+    await bench.tick()
+    assert not await held(bench, key), "the original's answer did not release the key"
+    assert stale_counts(bench) == [0, 1]
     await bench.check_state()
     finish(bench)

@@ -51,6 +51,7 @@ TESTS = [
     "peer_later_part_wait_bound",
     "peer_wait_ended_by_walk",
     "peer_part_other_status",
+    "peer_part_of_reissue_waits",
 ]
 
 
