@@ -522,7 +522,7 @@ subordinate range, Successful Completion) that    its read have left toward the 
 went up on UP0 and UP1, the later part returned   most 4,096 cycles. It is dropped as stale after
 first                                             that, which is also the outcome when the host
                                                   never returns the earlier part, and at once when
-                                                  the read is re-issued or written off meanwhile
+                                                  the read is written off meanwhile
 one received completion that fails its ECRC       dropped, and ECRC Check Failed is reported
 check and matches no outstanding request          with its header, not Unexpected Completion,
                                                   after the precedence of PCI Express Base

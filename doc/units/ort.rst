@@ -284,8 +284,8 @@ waits for the earlier parts of its read. The wait ends in one of three ways:
 * The earlier parts close good and leave toward the requester. The part then
   meets its own byte count and hits, once the parts of its key queued behind
   the other ingress have left (Order across the upstream ingresses).
-* The failover engine re-issues or writes off the request while the part
-  waits, or the entry is quarantined or freed. The part is then stale.
+* The failover engine writes off the request while the part waits, or the
+  entry is quarantined or freed. The part is then stale.
 * The ingress has waited this way for ``CS_ORT_XWAIT`` (4,096) cycles. The part
   is stale and counted on ``ort_stale_count``. This is also the outcome when
   the host never returns the earlier parts.
@@ -297,22 +297,24 @@ forced to wait behind a wait (Ingress protocol) and a lookup that meets a full
 hold queue leave it running. A part compared 4,096 cycles or more after its
 first wait is stale. The ingress presents the waiting part again every few
 cycles, so the part is dropped within a few cycles of the bound. Each ingress
-also keeps the entry of its last lookup, and a mark on ``fo_ort_cp_valid`` of
-that entry during a wait, compared one cycle after it is presented, ends the
-wait at the next lookup.
+also keeps the entry of its last lookup, and a write-off of that entry during
+a wait (a mark on ``fo_ort_cp_valid`` without a rewrite in its cycle),
+compared one cycle after it is presented, ends the wait at the next lookup.
 
-An entry that owes copies is live for this rule, so the answer to a re-issued
-read waits for its earlier parts in the same way. A late part of the first
-copy whose byte count is below the remaining count cannot be told from a
-later part of that answer, and it waits as well.
+A re-issue does not end a wait. An entry that owes copies is live for this
+rule, so the answer to a re-issued read waits for its earlier parts in the
+same way. A late part of the first copy whose byte count is below the
+remaining count cannot be told from a later part of that answer, and it
+waits as well. A re-issue that the host routes back down behind the waiting
+part on the same port reaches its completer only after the wait.
 
 Host completions (a Completer ID outside the range), other statuses, lookups
 on the shared port of the slots and lookups that meet a remaining count at or
 below their byte count are answered as before. A survivor's host completion
 that meets the tracker while a part of its read received on the dead path has
 not left is therefore still stale. A peer's part in that case waits. It
-passes when the dead path's part leaves, and is stale once the failover walk
-re-issues the read or at the bound.
+passes when the dead path's part leaves, or when the earlier parts of the
+answer to the re-issue have left, and is stale at the bound.
 
 Two upstream ingresses cannot wait on each other this way while the host
 returns the parts of each link in the order it received them, because the

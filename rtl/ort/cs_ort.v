@@ -454,16 +454,16 @@ module cs_ort #(
     end
   end
 
-  // A re-issue or write-off of the waiting part's request ends its wait. A
-  // part may still wait on an entry that owes copies, because the answer to
-  // a re-issue can be split across the ports like any other.
+  // A write-off of the waiting part's request ends its wait, a mark without
+  // a rewrite in its cycle. A re-issue does not, because the answer to a
+  // re-issue can be split across the ports like any other.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       xw_cp_valid_q <= 1'b0;
       xw_cp_idx_q   <= {UPW{1'b0}};
       xw_ended_q    <= {CS_NUM_UP{1'b0}};
     end else begin
-      xw_cp_valid_q <= fo_ort_cp_valid;
+      xw_cp_valid_q <= fo_ort_cp_valid && !fo_ort_rw_valid;
       xw_cp_idx_q   <= fo_ort_cp_idx;
       for (k = 0; k < CS_NUM_UP; k = k + 1) begin
         if (xw_end_q[k]) xw_ended_q[k] <= 1'b0;

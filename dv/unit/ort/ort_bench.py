@@ -252,8 +252,8 @@ class OrtBench:
     def later_part(self, port, cpl, entry):
         """A later part of a redirected peer read, ahead of the earlier parts
         on the other upstream ingress, waits for them up to XWAIT cycles. A
-        mark of its entry presented at least two cycles before the compare
-        ends the wait once it has begun."""
+        write-off of its entry presented at least two cycles before the
+        compare ends the wait once it has begun."""
         if port >= 2 or entry is None or not self.peer(cpl) or cpl["status"] != CPL_SC:
             return False
         if entry.locked or entry.remaining <= cpl["bcnt"]:

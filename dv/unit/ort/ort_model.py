@@ -185,7 +185,7 @@ class Entry:
         self.sent = False
         # a write-off is never walked again, whatever happens to its path
         self.written_off = False
-        # cycles of the re-issues and write-offs that marked the entry
+        # cycles of the write-offs that marked the entry
         self.marks = []
 
     @property

@@ -524,7 +524,8 @@ async def mark_copy(bench, idx, path=None):
     """The failover engine's mark of one more copy, with the path rewrite of a
     re-issue."""
     bench.d_walk = {"cp_valid": 1, "cp_idx": idx}
-    bench.up.slots[idx].marks.append(bench.cycle)
+    if path is None:
+        bench.up.slots[idx].marks.append(bench.cycle)
     if path is not None:
         bench.d_walk.update(rw_valid=1, rw_idx=idx, rw_path=path)
         bench.up.slots[idx].path = path
@@ -1857,11 +1858,12 @@ async def peer_later_part_wait_bound(dut):
 
 
 @cocotb.test()
-async def peer_wait_ended_by_walk(dut):
+async def peer_wait_across_walk_and_write_off(dut):
     """A later part waits while its entry is live. A failover walk that
-    re-issues the read, a write-off whose Completer Abort quarantines the key,
-    and a completion with another status that ends the read each end the
-    wait, and the part is then stale."""
+    re-issues the read leaves it waiting, and it passes behind the earlier
+    part. A write-off, whose Completer Abort then quarantines the key, and a
+    completion with another status that ends the read end the wait, and the
+    part is then stale."""
     bench = OrtBench(dut)
     bench.bus_range = BUS_RANGE
     bench.set_path_up(0b11)
@@ -1877,8 +1879,9 @@ async def peer_wait_ended_by_walk(dut):
     seen = await bench.walk_path(1)
     assert idx in seen
     await mark_copy(bench, idx, path=0)
-    await run_ingresses(bench, [later])
-    assert later.answers[0][0] == "stale", later.answers
+    earlier = UpIngress(bench, UP1, [parts[0]], start=100)
+    await run_ingresses(bench, [later, earlier])
+    assert earlier.answers[0][0] == "hit" and later.answers[0][0] == "hit", (earlier.answers, later.answers)
 
     # written off, the Completer Abort quarantines the key
     idx, parts = await peer_read(bench, UP0, rid, 0x052, 32)
@@ -1899,7 +1902,7 @@ async def peer_wait_ended_by_walk(dut):
     assert ending.answers[0][0] == "hit" and later.answers[0][0] == "stale", (ending.answers, later.answers)
     assert later.waits >= 15
     assert bench.up.find(rid << 10 | 0x053) is None
-    assert stale_counts(bench) == [1, 2]
+    assert stale_counts(bench) == [0, 2]
     await bench.check_state()
     finish(bench)
 

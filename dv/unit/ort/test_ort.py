@@ -49,7 +49,7 @@ TESTS = [
     "peer_parts_split_one_and_two",
     "host_later_part_stale",
     "peer_later_part_wait_bound",
-    "peer_wait_ended_by_walk",
+    "peer_wait_across_walk_and_write_off",
     "peer_part_other_status",
     "peer_part_of_reissue_waits",
 ]
