@@ -135,7 +135,7 @@ Targets not met
        into the data link layer's receive buffer (``rxb_win_q``, -331 ps).
        doc/synthesis.rst gives the run. On the final RTL every unit but the
        ingress meets 2.5 ns alone, the tracker with the least to spare
-       (13 ps).
+       (13.6 ps).
    * - every unit meets 2.5 ns at the slow corner alone (``make
        synth-unit``)
      - ingress -21.4 ps (path report), 4 ps to spare in the layout

@@ -163,12 +163,13 @@ standard cells alone. Depth counts the cells of the worst path, the launching
 flip-flop excluded. The time is the wall time of synthesis with its reports
 and the memory its peak resident size, both from the run record
 (``run.json``). The rows of the APB port, failover engine, configuration
-space, error unit, data link layer, both egress variants, ingress, ordering
-queues and tracker were run on 23 December 2026 between 01:01 and 01:28 UTC,
-on commit ``fa97cd4``, whose RTL is that of ``36bde69``, the last commit that
-changed RTL, while one or two layout runs and simulation shared the machine.
-The other rows were run on commit ``b09a8c2``, and the RTL of those units and
-the constraints that they use have not changed since.
+space, error unit, data link layer, both egress variants, ingress and ordering
+queues were run on 23 December 2026 between 01:01 and 01:28 UTC, on commit
+``fa97cd4``, whose RTL of those units is that of ``36bde69``, while one or two
+layout runs and simulation shared the machine. The tracker's row was run on
+23 December 2026 between 07:07 and 07:15 UTC on commit ``f72f7a3``, beside
+switch simulations. The other rows were run on commit ``b09a8c2``, and the RTL
+of those units and the constraints that they use have not changed since.
 
 ===============  ========================================  =========  =======  =======  =====  ========  =====  ====  ======
 unit             arguments                                 cells      flops    area     slack  estimate  depth  time  memory
@@ -188,7 +189,7 @@ egr, upstream    ``UNIT=egr SYNTH_PARAMS=PORT=0``            107,904   22,460   
 ing              ``UNIT=ing``                                 48,304   10,685    7,237    -21         4     31   6.8     296
 sbuf             ``UNIT=sbuf``                               382,761   13,113   50,725     26        74     23  99.0   1,509
 voq              ``UNIT=voq``                                350,943   23,320   46,746     38        45     25  47.2   1,736
-ort              ``UNIT=ort``                              1,047,156  135,226  142,189     13         9     12   212   2,840
+ort              ``UNIT=ort``                              1,091,699  135,296  147,317     14        50     13   459   3,022
 cs_secded64_enc  ``UNIT=common UNIT_TOP=cs_secded64_enc``         92        0       17    719       499      6   0.3      62
 cs_secded64_dec  ``UNIT=common UNIT_TOP=cs_secded64_dec``        277        0       38    434       241     11   0.4      65
 ===============  ========================================  =========  =======  =======  =====  ========  =====  ====  ======
@@ -205,8 +206,8 @@ Unit timing
 -----------
 
 Every unit but the ingress meets 2,500 ps at the slow corner in its own run.
-The tracker has the least to spare, 13 ps on the path from the input
-``ing_ort_cl_valid`` into a slot's hold queue (``g_pend[4].void_q``). The
+The tracker has the least to spare, 13.6 ps on the path from the input
+``ing_ort_cl_valid`` into a slot's hold queue (``g_pend[8].void_q``). The
 ingress misses the clock by 21.4 ps in the path report, at four endpoints
 (total negative slack -56.8 ps), and meets it by 4 ps in the layout estimate.
 The endpoints are bits 10 and 11 of the data credit count in both room checks
@@ -226,7 +227,7 @@ unit       worst path                                                        sla
                                                                              (ps)
 =========  ================================================================  ======  =====
 ing        ``u_link.head_cls_q`` to ``u_link.g_room[0].data_left_q``            -21     31
-ort        ``ing_ort_cl_valid`` to ``g_pend[4].void_q``                          13     12
+ort        ``ing_ort_cl_valid`` to ``g_pend[8].void_q``                          14     13
 xbar       ``egr_xb_req_src`` to ``xb_voq_req_cls``                              16     26
 cont       ``dll_cont_active`` to ``g_slot[0].u_synth.synth_inj_hdr``            22     29
 sbuf       ``u_alloc.home_q`` to ``u_alloc.free_map_q``                          26     23

@@ -689,25 +689,25 @@ Timing
 ------
 
 Synthesis of the unit (``make synth-unit UNIT=ort SYNTH_THREADS=2``, RTL of
-commit ``36bde69``) at the slow corner meets the 2.5 ns clock by 13 ps in its
-path report (1,047,156 cells, 135,226 of them registers, 142,189 um2). The
-estimate of the layout (wires, clock tree and port buffers) leaves 9 ps, on
+commit ``f72f7a3``) at the slow corner meets the 2.5 ns clock by 13.6 ps in its
+path report (1,091,699 cells, 135,296 of them registers, 147,317 um2). The
+estimate of the layout (wires, clock tree and port buffers) leaves 50 ps, on
 the path from UP0's registered lookup header (``lk_hdr_p1``) into the lock
-flags of the upstream table (``u_up.tbl_lock_q``). The worst paths of the
-path report are listed below.
+flags of the upstream table (``u_up.tbl_lock_q``). The worst paths of the path
+report are listed below.
 
 ==============================  ======================  ==========  =====
 from                            to                      slack (ps)  depth
 ==============================  ======================  ==========  =====
-``ing_ort_cl_valid`` (input)    ``g_pend[4].void_q``          13.0     12
-``ing_ort_cl_valid`` (input)    ``g_pend[7].sec_q``           32.5     12
-``lk_hdr_p1``                   ``u_up.tbl_lock_q``          142.7     29
+``ing_ort_cl_valid`` (input)    ``g_pend[8].void_q``          13.6     13
+``ing_ort_cl_valid`` (input)    ``g_pend[8].sec_q``           17.0     13
+``lk_hdr_p1``                   ``u_up.tbl_lock_q``           75.4     29
 ==============================  ======================  ==========  =====
 
-The first two are a close of an ingress reaching the void flag of a hold in
-the same cycle, and the third is the longest path between registers. The
-layout of the whole unit misses the clock by far more (doc/synthesis.rst,
-Layout results).
+The first two are a close of an ingress reaching a hold of its queue in the
+same cycle, and the third is the longest path between registers. The layout
+of the whole unit misses the clock by far more (doc/synthesis.rst, Layout
+results).
 
 A rollback and a supersede reach the path count from registered one-hot
 vectors of their entries, because a decode of the registered index in front
