@@ -1873,14 +1873,16 @@ The assumptions of each harness:
   A run to fourteen cycles also passed (222 s of processor time).
 - ``ort_lock``: the egress writes the key of an entry it reserved and has
   not keyed, unique among the keyed entries, and rolls back only such an
-  entry, once. Lookups (key, byte count, status) are free. The decision
-  stage of ``cs_ort`` is the environment: it grants a hit that a lower port
-  has not taken in the same cycle, a locked entry only to the port that holds
-  it and only while that port's newest hold of it is not the last part, and
-  at most three holds of an entry per port. Each port closes only entries it
-  holds, keeps the lock while it holds the entry again, and closes only its
-  newest hold as the last part. Two ports do not close one entry in one
-  cycle. The harness also asserts that keyed entries have distinct keys, that
+  entry, once. Lookups (key, byte count, status, and whether a lookup is a
+  peer's completion that yields) are free. The decision stage of ``cs_ort``
+  is the environment: it grants a hit that a lower port has not taken in the
+  same cycle, a locked entry only to the port that holds it and only while
+  that port's newest hold of it is not the last part, a lookup that yields
+  with a remaining count above its byte count only to a port that holds the
+  entry beyond a hold closing in that cycle, and at most three holds of an
+  entry per port. Each port closes only entries it holds, keeps the lock
+  while it holds the entry again, and closes only its newest hold as the last
+  part. Two ports do not close one entry in one cycle. The harness also asserts that keyed entries have distinct keys, that
   a locked entry is keyed and that a registered rollback names a reserved,
   unkeyed entry. The proof covers the table, not the decision stage, whose
   pending queues and waits are checked by the tracker checker and unit tests.

@@ -11,6 +11,7 @@ module ort_lock_prove (
     input logic [ 51:0] tbl_lk_key,
     input logic [ 25:0] tbl_lk_bcnt,
     input logic [  1:0] tbl_lk_any,
+    input logic [  1:0] tbl_lk_yield,
     input logic [  1:0] tbl_lk_grant,
     input logic [  1:0] tbl_cl_valid,
     input logic [  9:0] tbl_cl_idx,
@@ -32,6 +33,7 @@ module ort_lock_prove (
   logic [  1:0] tbl_lk_taken;
   logic [  1:0] tbl_lk_quar;
   logic [  1:0] tbl_lk_copy;
+  logic [  1:0] tbl_lk_above;
   logic [  9:0] tbl_lk_idx;
 
   cs_ort_tbl #(
@@ -64,12 +66,14 @@ module ort_lock_prove (
       .tbl_lk_key    (tbl_lk_key),
       .tbl_lk_bcnt   (tbl_lk_bcnt),
       .tbl_lk_any    (tbl_lk_any),
+      .tbl_lk_yield  (tbl_lk_yield),
       .tbl_lk_hit    (tbl_lk_hit),
       .tbl_lk_ok     (tbl_lk_ok),
       .tbl_lk_locked (tbl_lk_locked),
       .tbl_lk_taken  (tbl_lk_taken),
       .tbl_lk_quar   (tbl_lk_quar),
       .tbl_lk_copy   (tbl_lk_copy),
+      .tbl_lk_above  (tbl_lk_above),
       .tbl_lk_late   (2'b00),
       .tbl_lk_idx    (tbl_lk_idx),
       .tbl_lk_grant  (tbl_lk_grant),
@@ -149,6 +153,11 @@ module ort_lock_prove (
         assume (tbl_lk_hit[p] && !tbl_lk_taken[p] && holds_q[p][tbl_lk_idx[p*IDX_W+:IDX_W]] != 2'd3);
         assume (!tbl_lk_locked[p] || holds_q[p][tbl_lk_idx[p*IDX_W+:IDX_W]] != 2'd0);
         if (holds_q[p][tbl_lk_idx[p*IDX_W+:IDX_W]] != 2'd0) assume (!last_q[p][tbl_lk_idx[p*IDX_W+:IDX_W]]);
+        // a lookup that yields with a count above its own passes only on a
+        // hold of its own port that does not close in this cycle
+        if (tbl_lk_yield[p] && tbl_lk_above[p])
+          assume (holds_q[p][tbl_lk_idx[p*IDX_W+:IDX_W]] >
+                  {1'b0, tbl_cl_valid[p] && tbl_cl_idx[p*IDX_W+:IDX_W] == tbl_lk_idx[p*IDX_W+:IDX_W]});
       end
       if (tbl_cl_valid[p]) begin
         if (holds_q[p][tbl_cl_idx[p*IDX_W+:IDX_W]] > 2'd1) assume (!tbl_cl_last[p]);
@@ -214,7 +223,9 @@ module ort_lock_prove (
         // locked, and the later of two ports meeting one entry is told
         if (tbl_lk_hit[p] && lock[tbl_lk_idx[p*IDX_W+:IDX_W]] && !released(tbl_lk_idx[p*IDX_W+:IDX_W]))
           assert (tbl_lk_locked[p]);
-        if (tbl_lk_hit[0] && tbl_lk_hit[1] && tbl_lk_idx[4:0] == tbl_lk_idx[9:5]) assert (tbl_lk_taken[1]);
+        if (tbl_lk_hit[0] && tbl_lk_hit[1] && !(tbl_lk_yield[0] && tbl_lk_above[0]) &&
+            tbl_lk_idx[4:0] == tbl_lk_idx[9:5])
+          assert (tbl_lk_taken[1]);
 
         // a stale completion never passes: a hit names a keyed entry with the
         // completion's key
