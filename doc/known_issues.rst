@@ -149,8 +149,7 @@ Targets not met
 Failing tests
 -------------
 
-``reflected_split_completion_across_return`` fails on the current RTL and is
-the one entry of ``KNOWN_FAILING``, for the reason given under cs_ort below.
+No test fails on the current RTL, and ``KNOWN_FAILING`` is empty.
 
 Registered boundaries
 ---------------------
@@ -328,14 +327,11 @@ Weaknesses
        up and uses the tag again meets the new request's entry and can pass
        as a part of it. In the same way a late part of the first copy of a
        re-issued peer read waits like a later part of the re-issue's answer,
-       and can pass in its place.
-       ``reflected_split_completion_across_return`` fails and is in
-       ``KNOWN_FAILING``, because the reference model still drops the later
-       part as stale while the switch delivers both parts in order. A request
-       held by its key check keeps its own entry marked as checked until its
-       egress rolls it back, so the polls of its source are held until then.
-       A new request whose key is live in the upstream table waits for the
-       end of every failover walk on either path.
+       and can pass in its place. A request held by its key check keeps its
+       own entry marked as checked until its egress rolls it back, so the
+       polls of its source are held until then. A new request whose key is
+       live in the upstream table waits for the end of every failover walk on
+       either path.
    * - cs_ing
      - The link decision is one cycle later than before its outputs were
        registered, events and credit reports leave two cycles after it, a

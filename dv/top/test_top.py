@@ -153,11 +153,7 @@ assert not unknown, f"not a top-level test: {sorted(unknown)}"
 
 # tests that fail on the current RTL stay in the suite as expected failures,
 # by name or by (build, name); doc/known_issues.rst gives the reasons
-KNOWN_FAILING = {
-    "reflected_split_completion_across_return":
-        "the reference model drops as stale the later part of a redirected peer read that the switch holds "
-        "until the earlier part has left (doc/known_issues.rst, cs_ort)",
-}
+KNOWN_FAILING = {}
 
 
 def expand(path):
