@@ -239,7 +239,10 @@ Weaknesses
    * - cs_fover
      - A path that came back while both were down and died again before its
        own transfer ended, keeping copies from its new link (split), is never
-       resumed, so it stays down, link up, until the other path returns. When
+       resumed, so it stays down, link up, until the other path returns
+       (``failover_returned_dies_in_copies_same_returns`` and
+       ``failover_returned_dies_in_own_held_same_returns`` show it and fail,
+       and are in ``KNOWN_FAILING``). When
        the other path returns, takes the split path's copies and dies with
        some of them on its new link while it still holds TLPs of its own,
        both paths are split and neither is resumed, so upstream traffic stays
