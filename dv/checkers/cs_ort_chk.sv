@@ -143,7 +143,10 @@ module cs_ort_chk #(
     input logic [(NUM_SLOTS+2)*10-1:0] cl_idx,
     input logic [       NUM_SLOTS+1:0] lk_valid_p1,
     input logic [       NUM_SLOTS+1:0] dec_block,
-    input logic [                 1:0] xw_wait
+    input logic [                 1:0] xw_wait,
+    input logic [                 1:0] lk_retry_p1,
+    input logic [                 1:0] ing_ort_park_room,
+    input logic [                 1:0] ort_ing_lk_park
 );
 
   // checks start one clock edge after an edge that saw the reset low. By then
@@ -207,7 +210,7 @@ module cs_ort_chk #(
 
     // A later peer part stops waiting for its earlier parts XWAIT cycles
     // after its first wait, counted from its compare cycle until a lookup of
-    // the ingress is answered otherwise.
+    // the ingress other than a retry of a parked part is answered otherwise.
     for (g = 0; g < 2; g = g + 1) begin : g_xwait
       logic        run_q;
       logic [15:0] age_q;
@@ -216,7 +219,7 @@ module cs_ort_chk #(
         if (!rst_n) begin
           run_q <= 1'b0;
           age_q <= '0;
-        end else if (lk_valid_p1[g] && !dec_block[g] && !xw_wait[g]) begin
+        end else if (lk_valid_p1[g] && !dec_block[g] && !xw_wait[g] && !lk_retry_p1[g]) begin
           run_q <= 1'b0;
           age_q <= '0;
         end else if (xw_wait[g] && !run_q) begin
@@ -234,6 +237,33 @@ module cs_ort_chk #(
       a_xwait_answer :
       assert property (@(posedge clk) disable iff (!rst_n || !$sampled(reset_seen))
           xw_wait[g] |=> ort_ing_lk_wait[g]);
+
+      // A park answer is the only answer. A new part is parked only into room
+      // that the ingress reported in its compare cycle, and never right after
+      // another new part was parked.
+      logic answer_new_q;
+      logic room_q;
+      logic parked_new_q;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          answer_new_q <= 1'b0;
+          room_q       <= 1'b0;
+          parked_new_q <= 1'b0;
+        end else begin
+          answer_new_q <= lk_valid_p1[g] && !lk_retry_p1[g];
+          room_q       <= ing_ort_park_room[g];
+          parked_new_q <= ort_ing_lk_park[g] && answer_new_q;
+        end
+      end
+
+      a_park_alone :
+      assert property (@(posedge clk) disable iff (!rst_n || !$sampled(reset_seen))
+          ort_ing_lk_park[g] |-> ort_ing_lk_done[g] && !ort_ing_lk_hit[g] && !ort_ing_lk_wait[g]);
+
+      a_park_room :
+      assert property (@(posedge clk) disable iff (!rst_n || !$sampled(reset_seen))
+          ort_ing_lk_park[g] && answer_new_q |-> room_q && !parked_new_q);
     end
   endgenerate
 
@@ -293,7 +323,10 @@ bind cs_ort cs_ort_chk #(
     .cl_idx          (cl_idx),
     .lk_valid_p1     (lk_valid_p1),
     .dec_block       (dec_block),
-    .xw_wait         (xw_wait)
+    .xw_wait         (xw_wait),
+    .lk_retry_p1     (lk_retry_p1),
+    .ing_ort_park_room(ing_ort_park_room),
+    .ort_ing_lk_park (ort_ing_lk_park)
 );
 
 module cs_ort_ord_chk #(

@@ -17,9 +17,13 @@ module cs_ort #(
     ing_ort_lk_hdr,
     ing_ort_lk_tbl,
     ing_ort_lk_upalso,
+    ing_ort_lk_retry,
+    ing_ort_lk_final,
+    ing_ort_park_room,
     ort_ing_lk_done,
     ort_ing_lk_hit,
     ort_ing_lk_wait,
+    ort_ing_lk_park,
     ort_ing_lk_tbl,
     ort_ing_lk_idx,
     ort_ing_lk_last,
@@ -128,9 +132,14 @@ module cs_ort #(
   input wire [NP*TBL_W-1:0] ing_ort_lk_tbl;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [NP-1:0] ing_ort_lk_upalso;
+  // retries of TLPs parked at UP0 and UP1, and room for a park
+  input wire [CS_NUM_UP-1:0] ing_ort_lk_retry;
+  input wire [CS_NUM_UP-1:0] ing_ort_lk_final;
+  input wire [CS_NUM_UP-1:0] ing_ort_park_room;
   output reg [NP-1:0] ort_ing_lk_done;
   output reg [NP-1:0] ort_ing_lk_hit;
   output reg [NP-1:0] ort_ing_lk_wait;
+  output reg [CS_NUM_UP-1:0] ort_ing_lk_park;
   output reg [NP*TBL_W-1:0] ort_ing_lk_tbl;
   output reg [NP*UPW-1:0] ort_ing_lk_idx;
   output reg [NP-1:0] ort_ing_lk_last;
@@ -289,6 +298,11 @@ module cs_ort #(
   reg     [         CS_NUM_UP-1:0] lk_peer_p1;
   reg     [         CS_NUM_UP-1:0] xw_cand;
   reg     [         CS_NUM_UP-1:0] xw_wait;
+  reg     [         CS_NUM_UP-1:0] xw_park;
+  reg     [         CS_NUM_UP-1:0] xw_park_new;
+  reg     [         CS_NUM_UP-1:0] lk_retry_p1;
+  reg     [         CS_NUM_UP-1:0] lk_final_p1;
+  reg     [         CS_NUM_UP-1:0] park_given_q;
   reg     [         CS_NUM_UP-1:0] xw_seen_q;
   reg     [         CS_NUM_UP-1:0] xw_end_q;
   reg     [         CS_NUM_UP-1:0] xw_run_q;
@@ -379,6 +393,16 @@ module cs_ort #(
     end
   end
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lk_retry_p1 <= {CS_NUM_UP{1'b0}};
+      lk_final_p1 <= {CS_NUM_UP{1'b0}};
+    end else begin
+      lk_retry_p1 <= ing_ort_lk_valid[CS_NUM_UP-1:0] & ing_ort_lk_retry;
+      lk_final_p1 <= ing_ort_lk_valid[CS_NUM_UP-1:0] & ing_ort_lk_final;
+    end
+  end
+
   always @(posedge clk) begin
     for (k = 0; k < CS_NUM_UP; k = k + 1) begin
       if (ing_ort_lk_valid[k]) begin
@@ -443,14 +467,20 @@ module cs_ort #(
   end
 
   // A later part of a redirected peer read that comes up ahead of its
-  // earlier parts on the other upstream port waits for them, at most
-  // CS_ORT_XWAIT cycles in all.
+  // earlier parts on the other upstream port is parked by its ingress while
+  // it has room, and otherwise waits at the lookup, at most CS_ORT_XWAIT
+  // cycles in all. A retry of a parked part parks it again until its final
+  // retry, which is stale unless it hits. The room seen is a cycle old, so
+  // no park is given in the cycle after one.
   always @* begin
     for (k = 0; k < CS_NUM_UP; k = k + 1) begin
       xw_cand[k] = lk_valid_p1[k] && lk_peer_p1[k] && !lk_any[k] && !own_hold[k] && up_hit[k] &&
           up_above[k] && !up_quar[k] && !up_locked[k] && !up_taken[k] && !up_behind[k] &&
           !dec_block[k];
-      xw_wait[k] = xw_cand[k] && !xw_full[k] && !xw_ended_q[k];
+      xw_park_new[k] = xw_cand[k] && !lk_retry_p1[k] && ing_ort_park_room[k] && !park_given_q[k];
+      xw_park[k] = xw_park_new[k] || (xw_cand[k] && lk_retry_p1[k] && !lk_final_p1[k]);
+      xw_wait[k] = xw_cand[k] && !lk_retry_p1[k] && !xw_park_new[k] && !xw_full[k] &&
+          !xw_ended_q[k];
     end
   end
 
@@ -475,15 +505,15 @@ module cs_ort #(
 
   always @(posedge clk) begin
     for (k = 0; k < CS_NUM_UP; k = k + 1) begin
-      if (lk_valid_p1[k] && !dec_block[k]) xw_idx_q[k] <= up_idx[k*UPW+:UPW];
+      if (lk_valid_p1[k] && !dec_block[k] && !lk_retry_p1[k]) xw_idx_q[k] <= up_idx[k*UPW+:UPW];
     end
   end
 
   // The count runs from the first wait of this kind until a lookup of the
   // ingress answers anything else. The two lookups forced to wait behind a
-  // wait, and a full hold queue, leave it running. Its events are registered
-  // to keep the count off the compare, and the two forced waits cover the
-  // cycle it starts late.
+  // wait, a full hold queue and the retries of parked parts leave it
+  // running. Its events are registered to keep the count off the compare,
+  // and the two forced waits cover the cycle it starts late.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       xw_seen_q <= {CS_NUM_UP{1'b0}};
@@ -492,7 +522,7 @@ module cs_ort #(
       for (k = 0; k < CS_NUM_UP; k = k + 1) xw_count_q[k] <= {XWAIT_W{1'b0}};
     end else begin
       xw_seen_q <= xw_wait;
-      xw_end_q  <= lk_valid_p1[CS_NUM_UP-1:0] & ~dec_block[CS_NUM_UP-1:0] & ~xw_wait;
+      xw_end_q  <= lk_valid_p1[CS_NUM_UP-1:0] & ~dec_block[CS_NUM_UP-1:0] & ~xw_wait & ~lk_retry_p1;
       for (k = 0; k < CS_NUM_UP; k = k + 1) begin
         if (xw_end_q[k]) begin
           xw_run_q[k]   <= 1'b0;
@@ -560,7 +590,7 @@ module cs_ort #(
   // are in flight before the ingress sees the wait, and it asks again from the
   // waiting completion, so its answers keep their order.
   assign dec_block = pend_full | lk_wait_real_q | lk_wait_real_d_q;
-  assign dec_stale = lk_valid_p1 & ~dec_grant & ~dec_wait;
+  assign dec_stale = lk_valid_p1 & ~dec_grant & ~dec_wait & {{NUM_SLOTS{1'b1}}, ~xw_park};
 
   // a stale last part meeting an entry with copies outstanding ends one copy
   always @* begin
@@ -574,18 +604,25 @@ module cs_ort #(
       ort_ing_lk_done  <= {NP{1'b0}};
       ort_ing_lk_hit   <= {NP{1'b0}};
       ort_ing_lk_wait  <= {NP{1'b0}};
+      ort_ing_lk_park  <= {CS_NUM_UP{1'b0}};
+      park_given_q     <= {CS_NUM_UP{1'b0}};
       ort_ing_lk_last  <= {NP{1'b0}};
       ort_ing_lk_tbl   <= {NP * TBL_W{1'b0}};
       ort_ing_lk_idx   <= {NP * UPW{1'b0}};
       lk_wait_real_q   <= {NP{1'b0}};
       lk_wait_real_d_q <= {NP{1'b0}};
     end else begin
-      ort_ing_lk_done  <= lk_valid_p1;
-      ort_ing_lk_hit   <= dec_grant;
-      ort_ing_lk_wait  <= dec_wait;
-      ort_ing_lk_last  <= lk_last & dec_grant;
-      ort_ing_lk_idx   <= dec_idx;
-      lk_wait_real_q   <= dec_wait & ~lk_wait_real_q & ~lk_wait_real_d_q;
+      ort_ing_lk_done <= lk_valid_p1;
+      ort_ing_lk_hit <= dec_grant;
+      ort_ing_lk_wait <= dec_wait;
+      ort_ing_lk_park <= xw_park;
+      park_given_q <= xw_park_new;
+      ort_ing_lk_last <= lk_last & dec_grant;
+      ort_ing_lk_idx <= dec_idx;
+      // a retry of a parked part is never presented again in the lookup
+      // order, so its wait forces none behind it
+      lk_wait_real_q   <= dec_wait & ~lk_wait_real_q & ~lk_wait_real_d_q &
+          {{NUM_SLOTS{1'b1}}, ~lk_retry_p1};
       lk_wait_real_d_q <= lk_wait_real_q;
       for (k = 0; k < NP; k = k + 1) begin
         ort_ing_lk_tbl[k*TBL_W+:TBL_W] <= (k < 2) ? {TBL_W{1'b0}} : k[TBL_W-1:0] - 1'b1;

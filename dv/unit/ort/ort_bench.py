@@ -47,6 +47,9 @@ class OrtBench:
         self.path_up = 0
         # secondary and subordinate bus of the upstream bridge
         self.bus_range = (0, 0)
+        # park room of UP0 and UP1, and the room of the last applied cycle
+        self.room = [0, 0]
+        self.room_now = [0, 0]
         self.reset_model()
         self.clear_drives()
 
@@ -73,6 +76,9 @@ class OrtBench:
         # decision cycle of the first wait of a later peer part, per upstream
         # ingress
         self.xwait_from = [None, None]
+        # a new later part was parked in the previous decision cycle
+        self.park_prev = [False, False]
+        self.prev_retry = {}
 
     def table(self, port):
         return self.up if port < 2 else self.ds[port - 2]
@@ -83,6 +89,7 @@ class OrtBench:
         self.d_key = {}
         self.d_free = {}
         self.d_lk = {}
+        self.d_retry = {}
         self.d_cl = {}
         self.d_walk = None
         self.d_qk = {}
@@ -121,6 +128,10 @@ class OrtBench:
         dut.ing_ort_lk_hdr.value = _pack([self.d_lk.get(p, (0, 0))[0] for p in range(n)], 96)
         dut.ing_ort_lk_tbl.value = _pack([0, 0] + list(range(1, self.slots + 1)), 4)
         dut.ing_ort_lk_upalso.value = _pack([self.d_lk.get(p, (0, 0))[1] for p in range(n)], 1)
+        dut.ing_ort_lk_retry.value = _pack([int(p in self.d_retry) for p in range(2)], 1)
+        dut.ing_ort_lk_final.value = _pack([int(self.d_retry.get(p, False)) for p in range(2)], 1)
+        dut.ing_ort_park_room.value = _pack(self.room, 1)
+        self.room_now = list(self.room)
         dut.ing_ort_cl_valid.value = _pack([int(p in self.d_cl) for p in range(n)], 1)
         dut.ing_ort_cl_tbl.value = _pack([0, 0] + list(range(1, self.slots + 1)), 4)
         dut.ing_ort_cl_idx.value = _pack([self.d_cl.get(p, (0, 0))[1] for p in range(n)], UPW)
@@ -213,8 +224,12 @@ class OrtBench:
         self.history.append((self.cycle, egress, idx, "rollback"))
         self.d_free[egress] = idx
 
-    def lookup(self, port, hdr, upalso=False):
+    def lookup(self, port, hdr, upalso=False, retry=False, final=False):
+        """A lookup, or with `retry` the retry of a TLP parked at UP0 or UP1,
+        `final` once it has been parked for XWAIT cycles."""
         self.d_lk[port] = (hdr, int(upalso))
+        if retry:
+            self.d_retry[port] = final
 
     def link(self, port, idx, hdr, taken=True):
         """Upstream ingress `port` presents a completion to its queues."""
@@ -254,9 +269,7 @@ class OrtBench:
         on the other upstream ingress, waits for them up to XWAIT cycles. A
         write-off of its entry presented at least two cycles before the
         compare ends the wait once it has begun."""
-        if port >= 2 or entry is None or not self.peer(cpl) or cpl["status"] != CPL_SC:
-            return False
-        if entry.locked or entry.remaining <= cpl["bcnt"]:
+        if not self.peer_candidate(port, cpl, entry):
             return False
         first = self.xwait_from[port]
         if first is None:
@@ -265,6 +278,12 @@ class OrtBench:
         if any(first - 1 <= mark <= compare - 2 for mark in entry.marks):
             return False
         return self.cycle - first < XWAIT
+
+    def peer_candidate(self, port, cpl, entry):
+        """A later part of a redirected peer read, whatever its wait so far."""
+        if port >= 2 or entry is None or not self.peer(cpl) or cpl["status"] != CPL_SC:
+            return False
+        return not entry.locked and entry.remaining > cpl["bcnt"]
 
     def head_void(self, port):
         """The oldest hold of the port was voided by a bad close before it."""
@@ -291,6 +310,7 @@ class OrtBench:
         self.cycle += 1
         closes = self.d_cl
         lookups = self.d_lk
+        retries = self.d_retry
         commits = self.commits
         links, bad, departs = self.d_link, self.d_bad, self.d_commit
         self.clear_drives()
@@ -305,6 +325,7 @@ class OrtBench:
         for port, (good, _) in closes.items():
             self._model_close(port, good)
         self._model_answers(pend_before, links)
+        self.prev_retry = retries
         self._apply_links(links, bad, departs)
         self._check_counts()
         self._check_slot_counts()
@@ -344,7 +365,9 @@ class OrtBench:
         wait = _unpack(int(dut.ort_ing_lk_wait.value), 1, self.ports)
         idx = _unpack(int(dut.ort_ing_lk_idx.value), UPW, self.ports)
         last = _unpack(int(dut.ort_ing_lk_last.value), 1, self.ports)
+        park = _unpack(int(dut.ort_ing_lk_park.value), 1, 2) + [0] * (self.ports - 2)
         matched_up = set()
+        parked_new = [False, False]
         self.last_answers = {}
         for port in range(self.ports):
             look = self.prev_lookups.get(port)
@@ -354,7 +377,9 @@ class OrtBench:
                 continue
             hdr, upalso = look
             cpl = cpl_fields(hdr)
-            answer = "hit" if hit[port] else "wait" if wait[port] else "stale"
+            answer = "hit" if hit[port] else "wait" if wait[port] else "park" if park[port] else "stale"
+            retry = port in self.prev_retry
+            final = self.prev_retry.get(port, False)
             forced = any(self.real_wait[port])
             full = pend_before[port] >= PEND_DEPTH
             table = self.table(port)
@@ -370,16 +395,25 @@ class OrtBench:
             if forced or full or conflict or behind:
                 self.check(answer == "wait", f"port {port}: expected wait (forced {forced}, "
                            f"full {full}, conflict {conflict}, behind {behind}), got {answer}")
-                if port < 2 and not (forced or full):
+                if port < 2 and not (forced or full or retry):
                     self.xwait_from[port] = None
-                self.real_wait[port] = [answer == "wait" and not forced,
+                self.real_wait[port] = [answer == "wait" and not forced and not retry,
                                         self.real_wait[port][0]]
                 self.answers.append((port, "wait"))
                 self.last_answers[port] = "wait"
                 continue
             result, entry = table.lookup(cpl, port, self.cycle)
             if port < 2:
-                if result == "stale" and self.later_part(port, cpl, found):
+                candidate = result == "stale" and self.peer_candidate(port, cpl, found)
+                if candidate and retry:
+                    result = "stale" if final else "park"
+                elif candidate and self.room_now[port] and not self.park_prev[port]:
+                    result = "park"
+                    parked_new[port] = True
+                    self.xwait_from[port] = None
+                elif retry:
+                    pass
+                elif result == "stale" and self.later_part(port, cpl, found):
                     result = "wait"
                     if self.xwait_from[port] is None:
                         self.xwait_from[port] = self.cycle
@@ -405,7 +439,7 @@ class OrtBench:
                 self.check(answer == result,
                            f"port {port}: key {cpl['key']:#x} bcnt {cpl['bcnt']} answered "
                            f"{answer}, model {result}")
-            self.real_wait[port] = [answer == "wait", self.real_wait[port][0]]
+            self.real_wait[port] = [answer == "wait" and not retry, self.real_wait[port][0]]
             self.answers.append((port, answer))
             self.last_answers[port] = answer
             if answer == "hit" and result == "hit":
@@ -419,6 +453,7 @@ class OrtBench:
                 self.pend[port].append(Pending(cpl, hdr, entry, secondary))
             elif answer == "stale":
                 self.stale_counted[port] += 1
+        self.park_prev = parked_new
 
     # walks
     async def walk_path(self, path, ready_pattern=None):

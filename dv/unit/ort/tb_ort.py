@@ -1964,3 +1964,79 @@ async def peer_part_of_reissue_waits(dut):
     assert stale_counts(bench) == [0, 1]
     await bench.check_state()
     finish(bench)
+
+
+async def ask(bench, port, hdr, retry=False, final=False):
+    """One lookup of `port` and its answer."""
+    bench.lookup(port, hdr, retry=retry, final=final)
+    await bench.tick()
+    await bench.tick()
+    answer = bench.last_answers.get(port)
+    for _ in range(3):
+        await bench.tick()
+    return answer
+
+
+@cocotb.test()
+async def peer_later_part_parks(dut):
+    """With room at its upstream ingress, a later part of a redirected peer
+    read is answered park instead of wait, takes no hold and starts no wait
+    count. A second later part in the cycle after a park answer waits,
+    because the room it was judged on is a cycle old. Retries of the parked
+    part park again until the earlier part on the other ingress has left,
+    and then hit. A final retry that does not hit is stale and counted, and
+    without room the later part waits as before."""
+    bench = OrtBench(dut)
+    bench.bus_range = BUS_RANGE
+    await bench.start()
+    bench.room = [1, 1]
+    rid, tag = 0x0330, 0x041
+    _, parts = await peer_read(bench, UP1, rid, tag, 48)
+
+    # two later parts in consecutive cycles
+    bench.lookup(UP0, parts[1])
+    await bench.tick()
+    bench.lookup(UP0, parts[2])
+    await bench.tick()
+    first = bench.last_answers.get(UP0)
+    await bench.tick()
+    second = bench.last_answers.get(UP0)
+    assert (first, second) == ("park", "wait"), (first, second)
+    for _ in range(4):
+        await bench.tick()
+    assert await ask(bench, UP0, parts[2]) == "park"
+    assert await ask(bench, UP0, parts[1], retry=True) == "park"
+    assert bench.up.find(rid << 10 | tag).locked is False
+
+    # the first part passes on UP1, then the parked parts hit in order
+    earlier = UpIngress(bench, UP1, [parts[0]])
+    await run_ingresses(bench, [earlier])
+    for _ in range(earlier.leave_lag + 4):
+        await bench.tick()
+    for part in parts[1:]:
+        assert await ask(bench, UP0, part, retry=True) == "hit"
+        bench.close(UP0, True)
+        await bench.tick()
+    assert bench.up.find(rid << 10 | tag) is None
+    assert stale_counts(bench) == [0, 0]
+
+    # a final retry without the earlier part is stale
+    tag = 0x042
+    _, parts = await peer_read(bench, UP1, rid, tag, 32)
+    assert await ask(bench, UP1, parts[1]) == "park"
+    assert await ask(bench, UP1, parts[1], retry=True) == "park"
+    assert await ask(bench, UP1, parts[1], retry=True, final=True) == "stale"
+    assert stale_counts(bench) == [0, 1]
+
+    # no room: the later part waits
+    bench.room = [0, 0]
+    tag = 0x043
+    _, parts = await peer_read(bench, UP0, rid, tag, 32)
+    assert await ask(bench, UP0, parts[1]) == "wait"
+    for _ in range(4):
+        await bench.tick()
+    bench.room = [1, 1]
+    await bench.tick()
+    assert await ask(bench, UP0, parts[1]) == "park"
+    await bench.check_state()
+    finish(bench)

@@ -52,6 +52,7 @@ TESTS = [
     "peer_wait_across_walk_and_write_off",
     "peer_part_other_status",
     "peer_part_of_reissue_waits",
+    "peer_later_part_parks",
 ]
 
 
