@@ -348,6 +348,10 @@ module cs_switch #(
   wire [NL*UPW-1:0] ing_ort_cl_idx;
   wire [NL-1:0] ing_ort_cl_good;
   wire [CS_NUM_UP-1:0] up_ort_ln_valid;
+  wire [CS_NUM_UP-1:0] up_ort_lk_retry;
+  wire [CS_NUM_UP-1:0] up_ort_lk_final;
+  wire [CS_NUM_UP-1:0] up_ort_park_room;
+  wire [CS_NUM_UP-1:0] ort_up_lk_park;
   wire [CS_NUM_UP-1:0] up_ort_ln_taken;
   wire [CS_NUM_UP*CS_CLS_W-1:0] up_ort_ln_cls;
   wire [CS_NUM_UP*IW-1:0] up_ort_ln_idx;
@@ -635,6 +639,12 @@ module cs_switch #(
       wire [CS_D_DIGEST_W-1:0] ing_voq_close_digest;
       /* verilator lint_off UNUSEDSIGNAL */  // the tracker orders completions of the upstream ingresses only
       wire ing_ort_ln_valid_w;
+      /* verilator lint_off UNUSEDSIGNAL */  // a slot ingress parks nothing
+      wire ing_ort_lk_retry_w;
+      wire ing_ort_lk_final_w;
+      wire ing_ort_park_room_w;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire ort_ing_lk_park_w;
       /* verilator lint_on UNUSEDSIGNAL */
       wire ing_voq_drop_valid;
       wire voq_ing_drop_ready;
@@ -697,6 +707,10 @@ module cs_switch #(
         assign up_fo_split[port] = dll_fo_split;
         assign up_egr_fo_commit[port] = egr_fo_commit;
         assign up_ort_ln_valid[port] = ing_ort_ln_valid_w;
+        assign up_ort_lk_retry[port] = ing_ort_lk_retry_w;
+        assign up_ort_lk_final[port] = ing_ort_lk_final_w;
+        assign up_ort_park_room[port] = ing_ort_park_room_w;
+        assign ort_ing_lk_park_w = ort_up_lk_park[port];
         assign up_ort_ln_taken[port] = ing_voq_link_valid;
         assign up_ort_ln_cls[port*CS_CLS_W+:CS_CLS_W] = ing_voq_link_desc[CS_D_CLS_LSB+:CS_CLS_W];
         assign up_ort_ln_idx[port*IW+:IW] = voq_ing_link_idx;
@@ -754,6 +768,7 @@ module cs_switch #(
         assign fo_resume_w = 1'b0;
         assign fo_free_w = 1'b0;
         assign fo_discard_w = 1'b0;
+        assign ort_ing_lk_park_w = 1'b0;
         assign fo_egr_valid_w = 1'b0;
         assign fo_egr_sop_w = 1'b0;
         assign fo_egr_eop_w = 1'b0;
@@ -910,9 +925,13 @@ module cs_switch #(
           .ing_ort_lk_hdr      (ing_ort_lk_hdr[96*port+:96]),
           .ing_ort_lk_tbl      (ing_ort_lk_tbl[4*port+:4]),
           .ing_ort_lk_upalso   (ing_ort_lk_upalso[port]),
+          .ing_ort_lk_retry    (ing_ort_lk_retry_w),
+          .ing_ort_lk_final    (ing_ort_lk_final_w),
+          .ing_ort_park_room   (ing_ort_park_room_w),
           .ort_ing_lk_done     (ort_ing_lk_done[port]),
           .ort_ing_lk_hit      (ort_ing_lk_hit[port]),
           .ort_ing_lk_wait     (ort_ing_lk_wait[port]),
+          .ort_ing_lk_park     (ort_ing_lk_park_w),
           .ort_ing_lk_tbl      (ort_ing_lk_tbl[4*port+:4]),
           .ort_ing_lk_idx      (ort_ing_lk_idx[UPW*port+:UPW]),
           .ort_ing_lk_last     (ort_ing_lk_last[port]),
@@ -1221,9 +1240,13 @@ module cs_switch #(
       .ing_ort_lk_hdr      (),
       .ing_ort_lk_tbl      (),
       .ing_ort_lk_upalso   (),
+      .ing_ort_lk_retry    (),
+      .ing_ort_lk_final    (),
+      .ing_ort_park_room   (),
       .ort_ing_lk_done     (mgmt_lk_done_q),
       .ort_ing_lk_hit      (1'b0),
       .ort_ing_lk_wait     (1'b0),
+      .ort_ing_lk_park     (1'b0),
       .ort_ing_lk_tbl      (4'd0),
       .ort_ing_lk_idx      ({UPW{1'b0}}),
       .ort_ing_lk_last     (1'b0),
@@ -1590,13 +1613,13 @@ module cs_switch #(
       .ing_ort_lk_hdr     (ing_ort_lk_hdr),
       .ing_ort_lk_tbl     (ing_ort_lk_tbl),
       .ing_ort_lk_upalso  (ing_ort_lk_upalso),
-      .ing_ort_lk_retry   (2'b00),
-      .ing_ort_lk_final   (2'b00),
-      .ing_ort_park_room  (2'b00),
+      .ing_ort_lk_retry   (up_ort_lk_retry),
+      .ing_ort_lk_final   (up_ort_lk_final),
+      .ing_ort_park_room  (up_ort_park_room),
       .ort_ing_lk_done    (ort_ing_lk_done),
       .ort_ing_lk_hit     (ort_ing_lk_hit),
       .ort_ing_lk_wait    (ort_ing_lk_wait),
-      .ort_ing_lk_park    (),
+      .ort_ing_lk_park    (ort_up_lk_park),
       .ort_ing_lk_tbl     (ort_ing_lk_tbl),
       .ort_ing_lk_idx     (ort_ing_lk_idx),
       .ort_ing_lk_last    (ort_ing_lk_last),

@@ -36,6 +36,9 @@ module cs_ing_chk #(
     input wire ort_ing_lk_done,
     input wire ort_ing_lk_hit,
     input wire ort_ing_lk_wait,
+    input wire ort_ing_lk_park,
+    input wire park_put,
+    input wire [2:0] park_count,
 
     input wire       in_tlp_q,
     input wire [3:0] tlp_count_q,
@@ -247,6 +250,16 @@ module cs_ing_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || !$sampled(
       reset_seen
   )) ort_ing_lk_done |-> !(ort_ing_lk_hit && ort_ing_lk_wait));
+  a_park_alone :
+  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(
+      reset_seen
+  )) ort_ing_lk_park |-> ort_ing_lk_done && !ort_ing_lk_hit && !ort_ing_lk_wait);
+
+  // every park answer the ingress keeps finds a free slot
+  a_park_room :
+  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(
+      reset_seen
+  )) park_put |-> park_count < 3'd4);
 
 endmodule
 
@@ -284,6 +297,9 @@ bind cs_ing cs_ing_chk #(
     .ort_ing_lk_done     (ort_ing_lk_done),
     .ort_ing_lk_hit      (ort_ing_lk_hit),
     .ort_ing_lk_wait     (ort_ing_lk_wait),
+    .ort_ing_lk_park     (ort_ing_lk_park),
+    .park_put            (u_link.park_put),
+    .park_count          (u_link.park_count),
     .in_tlp_q            (u_rx.in_tlp_q),
     .tlp_count_q         (u_rx.tlp_count_q),
     .chunk_count_q       (u_cell.count_q),

@@ -87,3 +87,10 @@ function automatic [3:0] ing_cells_of;
     else ing_cells_of = 4'd0;
   end
 endfunction
+
+// park slots of an upstream ingress, for later parts of redirected peer
+// reads that wait for their earlier parts
+localparam integer CS_ING_PARK = 4;
+localparam integer CS_ING_PARK_SLOT_W = 2;
+localparam integer CS_ING_PARK_CNT_W = 3;
+localparam integer CS_ING_PARK_HITS_W = 4;

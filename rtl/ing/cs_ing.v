@@ -43,9 +43,13 @@ module cs_ing #(
     ing_ort_lk_hdr,
     ing_ort_lk_tbl,
     ing_ort_lk_upalso,
+    ing_ort_lk_retry,
+    ing_ort_lk_final,
+    ing_ort_park_room,
     ort_ing_lk_done,
     ort_ing_lk_hit,
     ort_ing_lk_wait,
+    ort_ing_lk_park,
     ort_ing_lk_tbl,
     ort_ing_lk_idx,
     ort_ing_lk_last,
@@ -141,9 +145,13 @@ module cs_ing #(
   output wire [CS_ING_CPL_HDR_W-1:0] ing_ort_lk_hdr;
   output wire [CS_ING_TBL_W-1:0] ing_ort_lk_tbl;
   output wire ing_ort_lk_upalso;
+  output wire ing_ort_lk_retry;
+  output wire ing_ort_lk_final;
+  output wire ing_ort_park_room;
   input wire ort_ing_lk_done;
   input wire ort_ing_lk_hit;
   input wire ort_ing_lk_wait;
+  input wire ort_ing_lk_park;
   input wire [CS_ING_TBL_W-1:0] ort_ing_lk_tbl;
   input wire [CS_ORT_UP_IDX_W-1:0] ort_ing_lk_idx;
   input wire ort_ing_lk_last;
@@ -211,6 +219,7 @@ module cs_ing #(
   wire ecrc_err_p4;
   wire cell_space_ok;
   wire tlp_pop;
+  wire park_busy;
   wire ecrc_chk_en = (IS_MGMT == 0) && cfg_br[OWN_BR*CS_BRCFG_W+CS_BR_ECRC_CHK_BIT];
 
   cs_ing_rx #(
@@ -425,9 +434,13 @@ module cs_ing #(
       .ing_ort_lk_hdr      (ing_ort_lk_hdr),
       .ing_ort_lk_tbl      (ing_ort_lk_tbl),
       .ing_ort_lk_upalso   (ing_ort_lk_upalso),
+      .ing_ort_lk_retry    (ing_ort_lk_retry),
+      .ing_ort_lk_final    (ing_ort_lk_final),
+      .ing_ort_park_room   (ing_ort_park_room),
       .ort_ing_lk_done     (ort_ing_lk_done),
       .ort_ing_lk_hit      (ort_ing_lk_hit),
       .ort_ing_lk_wait     (ort_ing_lk_wait),
+      .ort_ing_lk_park     (ort_ing_lk_park),
       .ort_ing_lk_tbl      (ort_ing_lk_tbl),
       .ort_ing_lk_idx      (ort_ing_lk_idx),
       .ort_ing_lk_last     (ort_ing_lk_last),
@@ -437,6 +450,7 @@ module cs_ing #(
       .ing_ort_cl_idx      (ing_ort_cl_idx),
       .ing_ort_cl_good     (ing_ort_cl_good),
       .ing_ort_ln_valid    (ing_ort_ln_valid),
+      .park_busy           (park_busy),
       .cred_ing_lim_valid  (cred_ing_lim_valid),
       .cred_ing_lim_hdr    (cred_ing_lim_hdr),
       .cred_ing_lim_data   (cred_ing_lim_data),
@@ -458,7 +472,7 @@ module cs_ing #(
       .ing_err_msg_fwd     (ing_err_msg_fwd)
   );
 
-  // tlps taken and not yet finished
+  // tlps taken and not yet finished, parked ones included
   reg [3:0] idle_tlps_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) idle_tlps_q <= 4'd0;
@@ -466,6 +480,6 @@ module cs_ing #(
       idle_tlps_q <= idle_tlps_q + {3'd0, (dll_ing_valid && ing_dll_ready && dll_ing_sop) ||
           (cont_ing_inj_valid && ing_cont_inj_ready) || (cfg_ing_valid && ing_cfg_ready)} - {3'd0, tlp_pop};
   end
-  assign ing_idle = idle_tlps_q == 4'd0;
+  assign ing_idle = (idle_tlps_q == 4'd0) && !park_busy;
 
 endmodule

@@ -41,9 +41,13 @@ module cs_ing_link #(
     ing_ort_lk_hdr,
     ing_ort_lk_tbl,
     ing_ort_lk_upalso,
+    ing_ort_lk_retry,
+    ing_ort_lk_final,
+    ing_ort_park_room,
     ort_ing_lk_done,
     ort_ing_lk_hit,
     ort_ing_lk_wait,
+    ort_ing_lk_park,
     ort_ing_lk_tbl,
     ort_ing_lk_idx,
     ort_ing_lk_last,
@@ -53,6 +57,7 @@ module cs_ing_link #(
     ing_ort_cl_idx,
     ing_ort_cl_good,
     ing_ort_ln_valid,
+    park_busy,
     cred_ing_lim_valid,
     cred_ing_lim_hdr,
     cred_ing_lim_data,
@@ -80,6 +85,7 @@ module cs_ing_link #(
   `include "cs_desc.vh"
   `include "cs_err.vh"
   `include "cs_ing.vh"
+  `include "cs_ort.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer NT = NUM_SLOTS + 2;
@@ -131,9 +137,13 @@ module cs_ing_link #(
   output reg [CS_ING_CPL_HDR_W-1:0] ing_ort_lk_hdr;
   output reg [TBL_W-1:0] ing_ort_lk_tbl;
   output reg ing_ort_lk_upalso;
+  output reg ing_ort_lk_retry;
+  output reg ing_ort_lk_final;
+  output reg ing_ort_park_room;
   input wire ort_ing_lk_done;
   input wire ort_ing_lk_hit;
   input wire ort_ing_lk_wait;
+  input wire ort_ing_lk_park;
   input wire [TBL_W-1:0] ort_ing_lk_tbl;
   input wire [IDX_W-1:0] ort_ing_lk_idx;
   /* verilator lint_off UNUSEDSIGNAL */  // the tracker marks a byte count mismatch stale itself
@@ -145,6 +155,7 @@ module cs_ing_link #(
   output wire [IDX_W-1:0] ing_ort_cl_idx;
   output wire ing_ort_cl_good;
   output wire ing_ort_ln_valid;
+  output wire park_busy;
 
   input wire cred_ing_lim_valid;
   input wire [CS_NUM_CLS*CS_FC_HDR_W-1:0] cred_ing_lim_hdr;
@@ -175,6 +186,9 @@ module cs_ing_link #(
   localparam integer TGT_OWN_NUM = IS_DS ? 1 + SLOT : (IS_UP ? CS_TGT_UP : NUM_SLOTS + 1);
   localparam [3:0] TGT_OWN = TGT_OWN_NUM[3:0];
   localparam integer LK_STAGES = CS_ORT_LK_LAT + 1;
+  localparam integer PARK_SLOT_W = CS_ING_PARK_SLOT_W;
+  localparam integer PARK_CNT_W = CS_ING_PARK_CNT_W;
+  localparam integer HITS_W = CS_ING_PARK_HITS_W;
 
   // verdicts
   localparam [2:0] V_FORWARD = 3'd0;
@@ -182,11 +196,13 @@ module cs_ing_link #(
   localparam [2:0] V_DROP = 3'd2;
   localparam [2:0] V_SILENT = 3'd3;
   localparam [2:0] V_OVERFLOW = 3'd4;
+  localparam [2:0] V_PARK = 3'd5;
 
   // tlp, end and cell fifos
   reg [CS_IR_W-1:0] info_mem[0:DEPTH-1];
   reg info_lk_done[0:DEPTH-1];
   reg info_lk_hit[0:DEPTH-1];
+  reg info_lk_park[0:DEPTH-1];
   reg [TBL_W-1:0] info_lk_tbl[0:DEPTH-1];
   reg [IDX_W-1:0] info_lk_idx[0:DEPTH-1];
   reg [CS_ER_W-1:0] end_mem[0:DEPTH-1];
@@ -213,6 +229,7 @@ module cs_ing_link #(
   reg [IDX_W-1:0] release_idx_q;
   reg [LK_STAGES-1:0] lk_pipe_valid_q;
   reg [LK_STAGES-1:0] lk_pipe_discard_q;
+  reg [LK_STAGES-1:0] lk_pipe_retry_q;
   reg [PW:0] lk_pipe_entry_q[0:LK_STAGES-1];
   reg [CS_FC_HDR_W-1:0] rx_hdr_q[0:CS_NUM_CLS-1];
   reg [CS_FC_DATA_W-1:0] rx_data_q[0:CS_NUM_CLS-1];
@@ -255,6 +272,23 @@ module cs_ing_link #(
   reg [CS_DCRED_W-1:0] cred_data_q;
   reg [CS_IR_RCRED_W-1:0] cred_ret_q;
 
+  // park slots of an upstream ingress
+  wire [PARK_CNT_W-1:0] park_count;
+  wire [CS_ING_CPL_HDR_W-1:0] park_retry_hdr;
+  wire park_retry_final;
+  wire [CS_DESC_DATA_W-1:0] park_take_desc;
+  wire [CS_IR_RCRED_W-1:0] park_take_rcred;
+  wire park_take_ecrc;
+  reg [PARK_CNT_W-1:0] park_owed_q;
+  reg [HITS_W-1:0] open_hits_q;
+  reg retry_busy_q;
+  reg [PARK_SLOT_W-1:0] retry_slot_q;
+  reg [PARK_SLOT_W-1:0] retry_ptr_q;
+  reg waited_q;
+  reg op_pend_q;
+  reg op_hit_q;
+  reg [IDX_W-1:0] op_idx_q;
+
   // head of the queues
   wire [PW-1:0] rd = info_rd_q[PW-1:0];
   wire head_valid = info_rd_q != info_wr_q;
@@ -275,6 +309,7 @@ module cs_ing_link #(
   wire h_inj = head_inj_q;
   wire h_lk = h[CS_IR_LK_BIT];
   wire h_hit = info_lk_hit[rd];
+  wire h_park = h_lk && info_lk_park[rd];
   wire lk_ready = !h_lk || info_lk_done[rd];
   wire cells_ok = (h_ncells == 4'd0) || cells_valid;
   wire ecrc_ok = !ecrc_check || ecrc_valid;
@@ -305,7 +340,7 @@ module cs_ing_link #(
   wire ecrc_err = ecrc_check && ecrc_valid && ecrc_mem[ecrc_rd_q[PW-1:0]];
   // A hit whose hold an earlier bad part voided is stale as well. The void is
   // applied in the output stage, where the tracker shows it for this close.
-  wire stale = (h_act == CS_ACT_FWD) && h_lk && !h_hit;
+  wire stale = (h_act == CS_ACT_FWD) && h_lk && !h_hit && !info_lk_park[rd];
   // TLPs left in a dead upstream port when the failover stopped waiting for
   // it are dropped, so that no completion leaves after the tracker walk
   wire discard = ing_discard && !h_inj;
@@ -317,6 +352,7 @@ module cs_ing_link #(
     else if (ecrc_err && (h_act != CS_ACT_FWD || h[CS_IR_MGMT_BIT] || h[CS_IR_ERRMSG_BIT]))
       verdict = V_DROP;
     else if (stale) verdict = V_DROP;
+    else if (h_park && h_act == CS_ACT_FWD) verdict = V_PARK;
     else if (h_act == CS_ACT_FWD) verdict = V_FORWARD;
     else if (h_act == CS_ACT_CPL_UR || h_act == CS_ACT_CPL_CA || h_act == CS_ACT_CPL_ABORT)
       verdict = V_RESPOND;
@@ -334,19 +370,32 @@ module cs_ing_link #(
   wire need_ort_close = h_lk && h_hit;
   wire needs_entry = (verdict == V_FORWARD) || (verdict == V_RESPOND);
   wire finish_closed = head_valid && !open_q && lk_ready && complete && (!stall || discard)
-                     && (!need_ort_close || ort_free) && !drop_hold;
+                     && (!need_ort_close || ort_free) && !drop_hold && !op_pend_q;
   wire finish_open = head_valid && ct_open_q && complete && (!need_ort_close || ort_free)
                    && (pub_count_q == head_ncells_written) && !drop_hold;
   // The tracker shows the void of this hit only while no close is on its way
   // to it, so a cut-through link of a hit waits for that.
   wire ct_void = h_lk && (cl_valid_q || ort_ing_cl_void);
   wire ct_link = head_valid && !open_q && lk_ready && !complete && cfg_ct_en
-               && (h_act == CS_ACT_FWD) && (h_ncells != {NCELLS_W{1'b0}}) && !stale && !ct_void
-               && (!end_valid || verdict == V_FORWARD) && !stall && !discard;
+               && (h_act == CS_ACT_FWD) && (h_ncells != {NCELLS_W{1'b0}}) && !stale && !h_park && !ct_void
+               && (!end_valid || verdict == V_FORWARD) && !stall && !discard && !op_pend_q;
   wire finish = finish_closed || finish_open;
+  wire park_put = finish_closed && (verdict == V_PARK);
   wire link_new = ct_link || (finish_closed && needs_entry);
   wire fin_hit = finish && need_ort_close && (verdict == V_FORWARD);
   assign tlp_pop = finish;
+
+  // A parked TLP that hit on its retry is linked complete and closes good,
+  // one that turned stale is dropped, and on a discarded port every parked
+  // TLP is dropped quietly. The head waits while such a move is pending.
+  wire op_sel = op_pend_q && !open_q;
+  wire op_go = op_sel && (!stall || ing_discard) && ort_free && !drop_hold;
+  wire op_link = op_go && op_hit_q && !ing_discard;
+  wire op_stale = op_go && !op_hit_q && !ing_discard;
+  wire op_close = op_go && op_hit_q;
+  wire [NCELLS_W-1:0] op_ncells = park_take_desc[CS_D_NCELLS_LSB+:NCELLS_W];
+  wire op_has_cells = op_ncells != {NCELLS_W{1'b0}};
+  wire [CS_CLS_W-1:0] op_cls = park_take_desc[CS_D_CLS_LSB+:CS_CLS_W];
 
   // completion for an unsupported or blocked request
   wire [CS_DW_BITS-1:0] q0 = h_hdr[0+:CS_DW_BITS];
@@ -473,12 +522,25 @@ module cs_ing_link #(
   wire lk_pending = lk_ptr_q != info_wr_q;
   wire lk_needed = info_mem[lk_entry][CS_IR_LK_BIT] && !info_lk_done[lk_entry];
   wire [PW:0] answer_entry = lk_pipe_entry_q[LK_STAGES-1];
-  wire answer_live = lk_pipe_valid_q[LK_STAGES-1] && ort_ing_lk_done && !lk_pipe_discard_q[LK_STAGES-1];
+  wire answer_live = lk_pipe_valid_q[LK_STAGES-1] && ort_ing_lk_done && !lk_pipe_discard_q[LK_STAGES-1]
+                   && !lk_pipe_retry_q[LK_STAGES-1];
+  wire answer_hit = lk_pipe_valid_q[LK_STAGES-1] && ort_ing_lk_done && ort_ing_lk_hit;
   wire rewind = answer_live && ort_ing_lk_wait;
   // hold the retry until every discarded lookup has answered and its lock is
   // released, or a later part that hit would keep the earlier one waiting
   wire retry_hold = (|(lk_pipe_valid_q & lk_pipe_discard_q)) || release_q || (cl_valid_q && cl_release_q);
-  wire lk_advance = lk_pending && !rewind && !retry_hold;
+  // A parked TLP is asked again when the ingress has nothing new to ask, or
+  // between two lookups of a head that waits, and only while no hit of the
+  // ingress waits for its close, so a hit on the retry closes in hit order.
+  // No new lookup is issued until the retry's outcome has left.
+  wire retry_go = IS_UP && (park_count != {PARK_CNT_W{1'b0}}) && !retry_busy_q && !ing_discard
+                && (lk_pipe_valid_q == {LK_STAGES{1'b0}}) && (open_hits_q == {HITS_W{1'b0}})
+                && !cl_valid_q && !release_q && (!lk_pending || waited_q);
+  wire [PARK_SLOT_W-1:0] retry_sel = ({1'b0, retry_ptr_q} < park_count) ? retry_ptr_q : {PARK_SLOT_W{1'b0}};
+  wire retry_answer = lk_pipe_valid_q[LK_STAGES-1] && lk_pipe_retry_q[LK_STAGES-1] && ort_ing_lk_done;
+  wire retry_again = retry_answer && (ort_ing_lk_wait || ort_ing_lk_park);
+  wire discard_go = IS_UP && ing_discard && (park_count != {PARK_CNT_W{1'b0}}) && !retry_busy_q;
+  wire lk_advance = lk_pending && !rewind && !retry_hold && !retry_go && !retry_busy_q;
   wire issue = lk_advance && lk_needed;
   wire [PW:0] lk_scan = lk_advance ? lk_ptr_q + 1'b1 : lk_ptr_q;
   wire [PW:0] lk_after = rewind ? answer_entry : lk_scan;
@@ -558,6 +620,20 @@ module cs_ing_link #(
     end
   endgenerate
 
+  // events of a parked TLP that leaves
+  reg [CS_EVT_W-1:0] op_evt;
+  always @(*) begin
+    op_evt = {CS_EVT_W{1'b0}};
+    if (op_link) begin
+      op_evt[CS_EVT_POISONED] = park_take_desc[CS_D_POISON_BIT];
+      op_evt[CS_EVT_ECRC] = park_take_ecrc;
+    end else if (op_stale) begin
+      op_evt[CS_EVT_ECRC] = park_take_ecrc;
+      op_evt[CS_EVT_STALE_CPL] = !park_take_ecrc;
+      op_evt[CS_EVT_UNEXP_CPL] = !park_take_ecrc;
+    end
+  end
+
   // events of a voided hit, the same as for a completion the tracker misses
   reg [CS_EVT_W-1:0] evt_out;
   always @(*) begin
@@ -578,6 +654,102 @@ module cs_ing_link #(
   wire [CS_IR_W-1:0] rec_here = (rec_valid_p3 && info_wr_q[PW-1:0] == rd) ? rec_p3 : info_mem[rd];
   wire [CS_IR_W-1:0] rec_next = (rec_valid_p3 && info_wr_q[PW-1:0] == rd_next) ? rec_p3 : info_mem[rd_next];
   wire [CS_IR_W-1:0] rec_head = finish ? rec_next : rec_here;
+
+  // Room for a park answer counts the answers already given and not yet
+  // parked. The tracker sees it a cycle late and gives no park answer in the
+  // cycle after one, which covers the answer it is about to see.
+  wire owed_up = answer_live && ort_ing_lk_park;
+  wire owed_down = finish && h_park;
+  wire [PARK_CNT_W-1:0] owed_next = park_owed_q + {{PARK_CNT_W - 1{1'b0}}, owed_up}
+                                  - {{PARK_CNT_W - 1{1'b0}}, owed_down};
+  wire [PARK_CNT_W-1:0] count_next = park_count + {{PARK_CNT_W - 1{1'b0}}, park_put}
+                                   - {{PARK_CNT_W - 1{1'b0}}, op_go};
+  /* verilator lint_off UNUSEDSIGNAL */  // only the compare is kept
+  wire [PARK_CNT_W:0] park_used = {1'b0, owed_next} + {1'b0, count_next};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  generate
+    if (IS_UP) begin : g_park
+      cs_ing_park #(
+          .SLOTS  (CS_ING_PARK),
+          .SLOT_W (PARK_SLOT_W),
+          .COUNT_W(PARK_CNT_W),
+          .DESC_W (CS_DESC_DATA_W),
+          .RCRED_W(CS_IR_RCRED_W),
+          .HDR_LSB(CS_D_HDR_LSB),
+          .LK_W   (CS_ING_CPL_HDR_W),
+          .AGE_W  ($clog2(CS_ORT_XWAIT))
+      ) u_park (
+          .clk             (clk),
+          .rst_n           (rst_n),
+          .park_in_desc    (desc),
+          .park_in_rcred   (h_rcred),
+          .park_in_ecrc    (ecrc_err),
+          .park_put        (park_put),
+          .park_take       (op_go),
+          .park_take_slot  (retry_slot_q),
+          .park_count      (park_count),
+          .park_retry_slot (retry_sel),
+          .park_retry_hdr  (park_retry_hdr),
+          .park_retry_final(park_retry_final),
+          .park_take_desc  (park_take_desc),
+          .park_take_rcred (park_take_rcred),
+          .park_take_ecrc  (park_take_ecrc)
+      );
+    end else begin : g_no_park
+      assign park_count = {PARK_CNT_W{1'b0}};
+      assign park_retry_hdr = {CS_ING_CPL_HDR_W{1'b0}};
+      assign park_retry_final = 1'b0;
+      assign park_take_desc = {CS_DESC_DATA_W{1'b0}};
+      assign park_take_rcred = {CS_IR_RCRED_W{1'b0}};
+      assign park_take_ecrc = 1'b0;
+    end
+  endgenerate
+
+  assign park_busy = (park_count != {PARK_CNT_W{1'b0}}) || op_pend_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      park_owed_q <= {PARK_CNT_W{1'b0}};
+      ing_ort_park_room <= 1'b0;
+      open_hits_q <= {HITS_W{1'b0}};
+      retry_busy_q <= 1'b0;
+      retry_slot_q <= {PARK_SLOT_W{1'b0}};
+      retry_ptr_q <= {PARK_SLOT_W{1'b0}};
+      waited_q <= 1'b0;
+      op_pend_q <= 1'b0;
+      op_hit_q <= 1'b0;
+      op_idx_q <= {IDX_W{1'b0}};
+    end else begin
+      park_owed_q <= owed_next;
+      ing_ort_park_room <= IS_UP && (park_used < CS_ING_PARK[PARK_CNT_W:0]);
+      open_hits_q <= open_hits_q + {{HITS_W - 1{1'b0}}, answer_hit} - {{HITS_W - 1{1'b0}}, cl_valid_q};
+      if (rewind) waited_q <= 1'b1;
+      else if (retry_go || (answer_live && !ort_ing_lk_wait)) waited_q <= 1'b0;
+
+      // one retry or discard at a time, from its lookup to its move
+      if (retry_go) begin
+        retry_busy_q <= 1'b1;
+        retry_slot_q <= retry_sel;
+        retry_ptr_q  <= retry_sel;
+      end else if (discard_go) begin
+        retry_busy_q <= 1'b1;
+        retry_slot_q <= {PARK_SLOT_W{1'b0}};
+        op_pend_q    <= 1'b1;
+        op_hit_q     <= 1'b0;
+      end else if (retry_again) begin
+        retry_busy_q <= 1'b0;
+        retry_ptr_q  <= retry_slot_q + 1'b1;
+      end else if (retry_answer) begin
+        op_pend_q <= 1'b1;
+        op_hit_q  <= ort_ing_lk_hit;
+        op_idx_q  <= ort_ing_lk_idx;
+      end else if (op_go) begin
+        retry_busy_q <= 1'b0;
+        op_pend_q    <= 1'b0;
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -601,18 +773,24 @@ module cs_ing_link #(
       cells_n_mem[cells_wr_q[PW-1:0]] <= crec_ncells;
     end
     if (answer_live && !ort_ing_lk_wait) begin
-      info_lk_hit[answer_entry[PW-1:0]] <= ort_ing_lk_hit;
-      info_lk_tbl[answer_entry[PW-1:0]] <= ort_ing_lk_tbl;
-      info_lk_idx[answer_entry[PW-1:0]] <= ort_ing_lk_idx;
+      info_lk_hit[answer_entry[PW-1:0]]  <= ort_ing_lk_hit;
+      info_lk_park[answer_entry[PW-1:0]] <= IS_UP && ort_ing_lk_park;
+      info_lk_tbl[answer_entry[PW-1:0]]  <= ort_ing_lk_tbl;
+      info_lk_idx[answer_entry[PW-1:0]]  <= ort_ing_lk_idx;
     end
-    if (issue) begin
+    if (retry_go) begin
+      ing_ort_lk_hdr <= park_retry_hdr;
+      ing_ort_lk_tbl <= {TBL_W{1'b0}};
+    end else if (issue) begin
       ing_ort_lk_hdr <= info_mem[lk_entry][CS_IR_HDR_LSB+:CS_ING_CPL_HDR_W];
       ing_ort_lk_tbl <= info_mem[lk_entry][CS_IR_LKTBL_LSB+:TBL_W];
     end
 
     // output stage data
+    // the head is held while a parked TLP waits to leave, so the pending
+    // flag selects its record without waiting for the head's decision
     if (!stall) begin
-      link_desc_q  <= desc;
+      link_desc_q  <= op_sel ? park_take_desc : desc;
       link_tmask_q <= link_new ? link_tmask : {NT{1'b0}};
     end
     if (finish) begin
@@ -621,14 +799,19 @@ module cs_ing_link #(
       drop_cls_q <= h_cls;
       close_digest_q <= e[CS_ER_DIGEST_LSB+:CS_D_DIGEST_W];
       hlog_q <= h_hdr ^ ({{(CS_HDR_BITS - 1) {1'b0}}, h[CS_IR_CONV_BIT]} << CS_H0_TYPE_LSB);
+    end else if (op_go) begin
+      out_cells_q <= park_take_desc[CS_D_CELLS_LSB+:CELLS_W];
+      out_ncell_q <= op_ncells;
+      drop_cls_q <= op_cls;
+      hlog_q <= park_take_desc[CS_D_HDR_LSB+:CS_HDR_BITS];
     end
     msg_fn_q <= h[CS_IR_MSGFN_LSB+:CS_IR_MSGFN_W];
     msg_fwd_q <= h[CS_IR_MSGFWD_BIT];
-    cl_tbl_q <= release_q ? release_tbl_q : info_lk_tbl[rd];
-    cl_idx_q <= release_q ? release_idx_q : info_lk_idx[rd];
-    cred_cls_q <= h_cls;
-    cred_data_q <= h_dcred;
-    cred_ret_q <= h_rcred;
+    cl_tbl_q <= release_q ? release_tbl_q : (op_sel ? {TBL_W{1'b0}} : info_lk_tbl[rd]);
+    cl_idx_q <= release_q ? release_idx_q : (op_sel ? op_idx_q : info_lk_idx[rd]);
+    cred_cls_q <= op_sel ? op_cls : h_cls;
+    cred_data_q <= op_sel ? park_take_desc[CS_D_DCRED_LSB+:CS_DCRED_W] : h_dcred;
+    cred_ret_q <= op_sel ? park_take_rcred : h_rcred;
 
     if (fin_q) ing_err_hlog <= hlog_q;
     ing_err_msg_code <= hlog_q[CS_DW_BITS+CS_H1_MSG_LSB+:CS_ING_MSG_CODE_W];
@@ -675,6 +858,7 @@ module cs_ing_link #(
       ret_q <= 1'b0;
       lk_pipe_valid_q <= {LK_STAGES{1'b0}};
       lk_pipe_discard_q <= {LK_STAGES{1'b0}};
+      lk_pipe_retry_q <= {LK_STAGES{1'b0}};
       for (s = 0; s < LK_STAGES; s = s + 1) lk_pipe_entry_q[s] <= {(PW + 1) {1'b0}};
       for (d = 0; d < DEPTH; d = d + 1) info_lk_done[d] <= 1'b0;
       for (s = 0; s < CS_NUM_CLS; s = s + 1) begin
@@ -683,6 +867,8 @@ module cs_ing_link #(
       end
       ing_ort_lk_valid <= 1'b0;
       ing_ort_lk_upalso <= 1'b0;
+      ing_ort_lk_retry <= 1'b0;
+      ing_ort_lk_final <= 1'b0;
       ing_cred_rx_valid <= 1'b0;
       ing_cred_rx_cls <= {CS_CLS_W{1'b0}};
       ing_cred_rx_data <= {CS_DCRED_W{1'b0}};
@@ -725,27 +911,34 @@ module cs_ing_link #(
       // output stage; a link the queues refuse is held, everything else is
       // shown for one cycle
       if (!stall) begin
-        link_valid_q <= link_new;
+        link_valid_q <= link_new || op_link;
         link_ct_q <= ct_link;
       end else if (void_now) link_valid_q <= 1'b0;
       close_valid_q <= finish_open;
       close_bad_q <= finish_open && (verdict != V_FORWARD);
       drop_valid_q <= (ing_voq_drop_valid && !voq_ing_drop_ready)
-          || (finish_closed && (verdict != V_FORWARD) && (h_ncells != {NCELLS_W{1'b0}}));
-      drop_void_q <= finish_closed && (h_ncells != {NCELLS_W{1'b0}});
-      cl_valid_q <= release_q || (finish && need_ort_close);
+          || (finish_closed && (verdict != V_FORWARD) && (verdict != V_PARK)
+              && (h_ncells != {NCELLS_W{1'b0}}))
+          || (op_go && !op_link && op_has_cells);
+      drop_void_q <= (finish_closed && (h_ncells != {NCELLS_W{1'b0}})) || (op_link && op_has_cells);
+      cl_valid_q <= release_q || (finish && need_ort_close) || op_close;
       cl_release_q <= release_q;
-      cl_good_q <= !release_q && finish && (verdict == V_FORWARD);
-      fin_hit_q <= fin_hit;
+      cl_good_q <= !release_q && ((finish && (verdict == V_FORWARD)) || op_link);
+      fin_hit_q <= fin_hit || op_link;
 
       // answers
       if (answer_live && !ort_ing_lk_wait) info_lk_done[answer_entry[PW-1:0]] <= 1'b1;
-      release_q <= lk_pipe_valid_q[LK_STAGES-1] && lk_pipe_discard_q[LK_STAGES-1] && ort_ing_lk_done && ort_ing_lk_hit;
+      release_q <= lk_pipe_valid_q[LK_STAGES-1] && lk_pipe_discard_q[LK_STAGES-1] &&
+          !lk_pipe_retry_q[LK_STAGES-1] && ort_ing_lk_done && ort_ing_lk_hit;
       release_tbl_q <= ort_ing_lk_tbl;
       release_idx_q <= ort_ing_lk_idx;
-      ing_ort_lk_valid <= issue;
-      if (issue) ing_ort_lk_upalso <= info_mem[lk_entry][CS_IR_UPALSO_BIT];
-      lk_pipe_valid_q <= {lk_pipe_valid_q[LK_STAGES-2:0], issue};
+      ing_ort_lk_valid <= issue || retry_go;
+      ing_ort_lk_retry <= retry_go;
+      ing_ort_lk_final <= retry_go && park_retry_final;
+      if (retry_go) ing_ort_lk_upalso <= 1'b0;
+      else if (issue) ing_ort_lk_upalso <= info_mem[lk_entry][CS_IR_UPALSO_BIT];
+      lk_pipe_valid_q <= {lk_pipe_valid_q[LK_STAGES-2:0], issue || retry_go};
+      lk_pipe_retry_q <= {lk_pipe_retry_q[LK_STAGES-2:0], retry_go};
       lk_pipe_discard_q <= {lk_pipe_discard_q[LK_STAGES-2:0] | {(LK_STAGES - 1) {rewind}}, 1'b0};
       lk_pipe_entry_q[0] <= lk_ptr_q;
       for (s = 1; s < LK_STAGES; s = s + 1) lk_pipe_entry_q[s] <= lk_pipe_entry_q[s-1];
@@ -764,13 +957,13 @@ module cs_ing_link #(
       lim_valid_q <= cred_ing_lim_valid;
 
       // events and credits, one cycle behind the output stage
-      fin_q <= finish;
-      evt_q <= evt;
-      evt_ecrc_q <= ecrc_err;
-      evt_inj_q <= h_inj;
+      fin_q <= finish || op_go;
+      evt_q <= evt | op_evt;
+      evt_ecrc_q <= op_sel ? park_take_ecrc : ecrc_err;
+      evt_inj_q <= h_inj && !op_sel;
       msg_q <= finish && h[CS_IR_ERRMSG_BIT] && (verdict == V_FORWARD || verdict == V_DROP) && !malformed && !ecrc_err;
-      keep_q <= keep_credit;
-      ret_q <= return_credit;
+      keep_q <= keep_credit || op_link;
+      ret_q <= return_credit || op_stale;
       ing_cred_rx_valid <= keep_q && !void_now;
       ing_cred_rx_cls <= cred_cls_q;
       ing_cred_rx_data <= cred_data_q;

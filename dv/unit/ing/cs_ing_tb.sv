@@ -40,6 +40,12 @@ module cs_ing_tb;
   wire [95:0] P``_ing_ort_lk_hdr; \
   wire [3:0] P``_ing_ort_lk_tbl; \
   wire P``_ing_ort_lk_upalso; \
+  wire P``_ing_ort_lk_retry; \
+  wire P``_ing_ort_lk_final; \
+  wire P``_ing_ort_park_room; \
+  reg  P``_ort_ing_lk_park; \
+  reg  P``_fo_ing_discard; \
+  wire P``_ing_idle; \
   reg  P``_ort_ing_lk_done; \
   reg  P``_ort_ing_lk_hit; \
   reg  P``_ort_ing_lk_wait; \
@@ -125,6 +131,10 @@ module cs_ing_tb;
       .ing_ort_lk_hdr(P``_ing_ort_lk_hdr), \
       .ing_ort_lk_tbl(P``_ing_ort_lk_tbl), \
       .ing_ort_lk_upalso(P``_ing_ort_lk_upalso), \
+      .ing_ort_lk_retry(P``_ing_ort_lk_retry), \
+      .ing_ort_lk_final(P``_ing_ort_lk_final), \
+      .ing_ort_park_room(P``_ing_ort_park_room), \
+      .ort_ing_lk_park(P``_ort_ing_lk_park), \
       .ort_ing_lk_done(P``_ort_ing_lk_done), \
       .ort_ing_lk_hit(P``_ort_ing_lk_hit), \
       .ort_ing_lk_wait(P``_ort_ing_lk_wait), \
@@ -149,7 +159,7 @@ module cs_ing_tb;
       .ing_cfg_ready(P``_ing_cfg_ready), \
       .cfg_br(P``_cfg_br), \
       .cfg_ct_en(P``_cfg_ct_en), \
-      .fo_ing_discard(1'b0), \
+      .fo_ing_discard(P``_fo_ing_discard), \
       .cred_ing_lim_valid(P``_cred_ing_lim_valid), \
       .cred_ing_lim_hdr(P``_cred_ing_lim_hdr), \
       .cred_ing_lim_data(P``_cred_ing_lim_data), \
@@ -168,7 +178,8 @@ module cs_ing_tb;
       .ing_err_msg_valid(P``_ing_err_msg_valid), \
       .ing_err_msg_code(P``_ing_err_msg_code), \
       .ing_err_msg_fn(P``_ing_err_msg_fn), \
-      .ing_err_msg_fwd(P``_ing_err_msg_fwd) \
+      .ing_err_msg_fwd(P``_ing_err_msg_fwd), \
+      .ing_idle(P``_ing_idle) \
   );
 
   `ING_INSTANCE(up, 0, 32, 6, 2)

@@ -59,6 +59,10 @@ def bits(value, lsb, width):
     return (value >> lsb) & ((1 << width) - 1)
 
 
+def dword2_laddr(hdr):
+    return (hdr >> 64) & 0x7F
+
+
 class Tracker:
     """Request tracker stand-in: entries keyed by requester ID and tag. A
     lookup hits while the entry has parts left beyond the hits in flight, as
@@ -78,6 +82,11 @@ class Tracker:
         self.errors = []
         self.trace = []
         self.seen = {}
+        # later parts of redirected peer reads: key -> remaining byte count
+        self.peer = {}
+        self.last_park = None
+        self.parks = 0
+        self.retries = []
 
     def add(self, rid, tag, parts, table=0):
         index = len(self.by_index)
@@ -85,16 +94,59 @@ class Tracker:
         self.entries[(rid, tag)] = entry
         self.by_index[index] = entry
 
-    def answer(self, hdr, table, upalso, cycle):
+    def add_peer(self, rid, tag, remaining):
+        """An upstream entry of a redirected peer read: a part whose byte
+        count is below the remaining count is a later part and is parked."""
+        index = len(self.by_index)
+        entry = dict(peer=True, rem=remaining, held=0, index=index, table=0)
+        self.peer[(rid, tag)] = entry
+        self.by_index[index] = entry
+
+    def answer(self, hdr, table, upalso, cycle, retry=False, final=False, room=False):
         """Answer a lookup; the two lookups presented in the two cycles after
         a wait also wait, unless that wait was itself of this kind."""
         if self.real_wait is not None and 0 < cycle - self.real_wait <= 2:
             self.lookups += 1
-            return dict(hit=0, wait=1, tbl=0, idx=0)
-        answer = self._answer(hdr, table, upalso)
-        if answer["wait"]:
+            return dict(hit=0, wait=1, park=0, tbl=0, idx=0)
+        dword2 = (hdr >> 64) & 0xFFFFFFFF
+        key = (dword2 >> 16, (dword2 >> 8) & 0xFF)
+        if key in self.peer:
+            answer = self._answer_peer(key, hdr, cycle, retry, final, room)
+        else:
+            answer = self._answer(hdr, table, upalso)
+            answer["park"] = 0
+        if answer["wait"] and not retry:
             self.real_wait = cycle
         return answer
+
+    def _answer_peer(self, key, hdr, cycle, retry, final, room):
+        self.lookups += 1
+        self.seen.setdefault(key, set()).add((0, 0))
+        if retry:
+            self.retries.append((cycle, key, final))
+        entry = self.peer[key]
+        bcnt = ((hdr >> 32) & 0xFFF) or 4096
+        length = (hdr & 0x3FF) or 1024
+        carried = 4 * length - (dword2_laddr(hdr) & 3)
+        rem = entry["rem"]
+        if rem is None:
+            return dict(hit=0, wait=0, park=0, tbl=0, idx=0)
+        if entry["held"]:
+            return dict(hit=0, wait=1, park=0, tbl=0, idx=0)
+        if bcnt == rem:
+            entry["held"] += 1
+            self.holds.append([entry["index"], False, None if carried >= bcnt else bcnt - carried])
+            return dict(hit=1, wait=0, park=0, tbl=0, idx=entry["index"])
+        if bcnt < rem:
+            if retry:
+                return dict(hit=0, wait=0, park=0 if final else 1, tbl=0, idx=0)
+            # the room the ingress shows lags the answers of the last two cycles
+            if room and (self.last_park is None or cycle - self.last_park > 2):
+                self.last_park = cycle
+                self.parks += 1
+                return dict(hit=0, wait=0, park=1, tbl=0, idx=0)
+            return dict(hit=0, wait=1, park=0, tbl=0, idx=0)
+        return dict(hit=0, wait=0, park=0, tbl=0, idx=0)
 
     def _answer(self, hdr, table, upalso):
         self.lookups += 1
@@ -109,7 +161,7 @@ class Tracker:
         if entry["held"] >= entry["parts"]:
             return dict(hit=0, wait=1, tbl=0, idx=0)
         entry["held"] += 1
-        self.holds.append([entry["index"], False])
+        self.holds.append([entry["index"], False, None])
         return dict(hit=1, wait=0, tbl=entry["table"], idx=entry["index"])
 
     def head_void(self):
@@ -120,12 +172,14 @@ class Tracker:
         if entry is None or not entry["held"] or not self.holds or self.holds[0][0] != index:
             self.errors.append(f"close of entry {index} out of order")
             return
-        _, void = self.holds.popleft()
+        _, void, rem = self.holds.popleft()
         entry["held"] -= 1
         if void:
             # the tracker closes a voided hold without good, whatever the flag
             return
-        if good:
+        if good and entry.get("peer"):
+            entry["rem"] = rem
+        elif good:
             entry["parts"] -= 1
         elif self.void:
             for hold in self.holds:
@@ -231,6 +285,8 @@ class Env:
         d.ort_ing_lk_done.value = 0
         d.ort_ing_lk_hit.value = 0
         d.ort_ing_lk_wait.value = 0
+        d.ort_ing_lk_park.value = 0
+        d.fo_ing_discard.value = 0
         d.ort_ing_lk_tbl.value = 0
         d.ort_ing_lk_idx.value = 0
         d.ort_ing_lk_last.value = 0
@@ -307,12 +363,14 @@ class Env:
                 d.ort_ing_lk_done.value = 1
                 d.ort_ing_lk_hit.value = answer["hit"]
                 d.ort_ing_lk_wait.value = answer["wait"]
+                d.ort_ing_lk_park.value = answer["park"]
                 d.ort_ing_lk_tbl.value = answer["tbl"]
                 d.ort_ing_lk_idx.value = answer["idx"]
             else:
                 d.ort_ing_lk_done.value = 0
                 d.ort_ing_lk_hit.value = 0
                 d.ort_ing_lk_wait.value = 0
+                d.ort_ing_lk_park.value = 0
             if not IS_MGMT:
                 d.ort_ing_cl_void.value = int(self.tracker.head_void())
             # ordering queues
@@ -422,8 +480,11 @@ class Env:
         # tracker
         if int(d.ing_ort_lk_valid.value):
             answer = self.tracker.answer(int(d.ing_ort_lk_hdr.value), int(d.ing_ort_lk_tbl.value),
-                                         int(d.ing_ort_lk_upalso.value), self.cycle)
-            self.tracker.trace.append((self.cycle, "lk", answer["hit"], answer["wait"]))
+                                         int(d.ing_ort_lk_upalso.value), self.cycle,
+                                         retry=bool(int(d.ing_ort_lk_retry.value)),
+                                         final=bool(int(d.ing_ort_lk_final.value)),
+                                         room=bool(int(d.ing_ort_park_room.value)))
+            self.tracker.trace.append((self.cycle, "lk", answer["hit"], answer["wait"], answer["park"]))
             self.tracker.pipe.append((self.cycle + 2, answer))
         if int(d.ing_ort_cl_valid.value):
             self.tracker.trace.append((self.cycle, "cl", int(d.ing_ort_cl_good.value)))
@@ -585,10 +646,12 @@ class Env:
             want_credits = [(dec.cls, m.credits_of(tlp)) for tlp, dec in zip(self.accepted, decisions)
                             if not tlp.inj and dec.action in ("drop", "ur", "ca")
                             and not (dec.events & {m.EVT_RX_OVERFLOW})]
-            assert self.cred_returns == want_credits, "credit returns of dropped tlps"
+            # a parked TLP reports its credits when it leaves, out of arrival order
+            same = (lambda a, b: sorted(a) == sorted(b)) if self.tracker.parks else (lambda a, b: a == b)
+            assert same(self.cred_returns, want_credits), "credit returns of dropped tlps"
             want_keeps = [(dec.cls, m.credits_of(tlp)) for tlp, dec in zip(self.accepted, decisions)
                           if not tlp.inj and dec.action == "fwd"]
-            assert self.cred_keeps == want_keeps, "credits of kept tlps"
+            assert same(self.cred_keeps, want_keeps), "credits of kept tlps"
         assert not closes, f"unexpected closes {len(closes)}"
         assert not drops, f"unexpected drops {len(drops)}"
         assert not events, f"unexpected events {[hex(e[0]) for e in events]}"
@@ -1186,6 +1249,154 @@ async def test_split_voided_part(dut):
     assert len(env.links) == 4
     assert env.tracker.entries[(rid, 7)]["parts"] == 0
     assert not env.tracker.errors, env.tracker.errors
+
+
+def link_cycles(env):
+    """Cycle of the link of every accepted TLP, by arrival index."""
+    by_stamp = {bits(link["desc"], D_STAMP, 12): link["cycle"] for link in env.links}
+    return [by_stamp.get(index % 4096) for index in range(len(env.accepted))]
+
+
+def peer_parts(rid, tag, total, count):
+    """The 64-byte parts of a redirected peer read of `total` bytes."""
+    return [m.cpl(rid, tag, cid=0x0600, bcnt=total - 64 * i, laddr=(64 * i) & 0x7F, length=16)
+            for i in range(count)]
+
+
+async def cycles(env, count):
+    for _ in range(count):
+        await FallingEdge(env.dut.clk)
+
+
+@ing_test
+async def test_park_pass(dut):
+    """Two later parts of a redirected peer read come back ahead of the first:
+    both are parked, a write, a read and a completion of another request
+    behind them pass, the first part passes them too, and the parked parts
+    follow it in address order on their retries."""
+    if PORT >= 2:
+        return
+    env = Env(dut, 30, gnt_rate=1.0, ready_rate=1.0, valid_rate=1.0)
+    await env.start()
+    rid = 0x0200
+    env.tracker.add_peer(rid, 3, 192)
+    env.tracker.add(0x0201, 4, 1)
+    start = parts_of(env) | {(rid, 3): 3}
+    parts = peer_parts(rid, 3, 192, 3)
+    behind = [m.mem(0x1000_0000, 16, True, tag=1), m.mem(0x1100_0000, 4, False, tag=2),
+              m.cpl(0x0201, 4, cid=0x0600, bcnt=64, length=16)]
+    for tlp in [parts[1], parts[2]] + behind + [parts[0]]:
+        env.queue(tlp)
+    await env.drain()
+    decisions = env.check(m.Model(PORT, env.bridges), start)
+    assert all(d.action == "fwd" for d in decisions)
+    at = link_cycles(env)
+    dut._log.info(f"links at {at}, parks {env.tracker.parks}, retries {len(env.tracker.retries)}")
+    assert env.tracker.parks == 2, f"{env.tracker.parks} parts parked"
+    assert max(at[2:5]) < at[5] < at[0] < at[1], f"link order {at}"
+    assert env.tracker.peer[(rid, 3)]["rem"] is None, "the read did not complete"
+    assert int(dut.ing_idle.value) == 1
+
+
+@ing_test
+async def test_park_stale_and_bound(dut):
+    """A parked part whose read is freed meanwhile is stale on its next
+    retry. A parked part whose earlier parts never come is retried for the
+    last time 4,096 cycles after it was parked and is then stale. Both are
+    dropped, counted and logged like any stale completion, and the TLPs
+    behind them pass at once."""
+    if PORT >= 2:
+        return
+    env = Env(dut, 31, gnt_rate=1.0, ready_rate=1.0, valid_rate=1.0)
+    await env.start()
+    env.tracker.add_peer(0x0200, 5, 128)
+    env.tracker.add_peer(0x0202, 6, 128)
+    freed = peer_parts(0x0200, 5, 128, 2)[1]
+    bound = peer_parts(0x0202, 6, 128, 2)[1]
+    writes = [m.mem(0x1000_0000 + 0x40 * i, 16, True, tag=i) for i in range(4)]
+    for tlp in [freed, bound] + writes:
+        env.queue(tlp)
+    await cycles(env, 300)
+    at = link_cycles(env)
+    assert all(cycle is not None for cycle in at[2:]), f"writes behind the parked parts not linked: {at}"
+    assert not env.drops, "a parked part was dropped early"
+    env.tracker.peer[(0x0200, 5)]["rem"] = None
+    await env.drain()
+    decisions = env.check(m.Model(PORT, env.bridges), {})
+    assert [d.action for d in decisions[:2]] == ["drop", "drop"]
+    finals = [cycle for cycle, key, final in env.tracker.retries if final]
+    first = min(cycle for cycle, key, final in env.tracker.retries if key == (0x0202, 6))
+    dut._log.info(f"final retries at {finals}, first retry at {first}, parks {env.tracker.parks}")
+    assert finals, "no final retry"
+    assert all(key == (0x0202, 6) for cycle, key, final in env.tracker.retries if final)
+    assert 4096 - 20 <= finals[0] - first <= 4096 + 20, f"final retry {finals[0] - first} cycles after the first"
+    assert len(finals) == 1
+
+
+@ing_test
+async def test_park_full(dut):
+    """Later parts of five reads: four are parked, the fifth finds the
+    slots full and waits at the lookup, which stops the write behind it.
+    Once the first read's earlier part has left on the other port, its
+    parked part hits on a retry, the fifth part is parked in its slot and
+    the write passes."""
+    if PORT >= 2:
+        return
+    env = Env(dut, 32, gnt_rate=1.0, ready_rate=1.0, valid_rate=1.0)
+    await env.start()
+    keys = [(0x0200 + i, 10 + i) for i in range(5)]
+    for rid, tag in keys:
+        env.tracker.add_peer(rid, tag, 128)
+    later = [peer_parts(rid, tag, 128, 2)[1] for rid, tag in keys]
+    write = m.mem(0x1000_0000, 16, True, tag=1)
+    for tlp in later + [write]:
+        env.queue(tlp)
+    await cycles(env, 400)
+    at = link_cycles(env)
+    assert env.tracker.parks == 4, f"{env.tracker.parks} parts parked"
+    assert at[5] is None, "the write passed a full park"
+    assert int(dut.ing_ort_park_room.value) == 0
+    released = env.cycle
+    env.tracker.peer[keys[0]]["rem"] = 64
+    await cycles(env, 100)
+    at = link_cycles(env)
+    assert at[0] is not None and at[5] is not None, f"links {at}"
+    assert env.tracker.parks == 5
+    dut._log.info(f"released at {released}: first part linked at {at[0]}, write at {at[5]}")
+    for key in keys[1:]:
+        env.tracker.peer[key]["rem"] = 64
+    await env.drain()
+    decisions = env.check(m.Model(PORT, env.bridges), {key: 1 for key in keys})
+    assert all(d.action == "fwd" for d in decisions)
+    waits = [entry for entry in env.tracker.trace if entry[1] == "lk" and entry[3]]
+    assert waits, "the fifth part never waited"
+
+
+@ing_test
+async def test_park_discard(dut):
+    """Parked parts keep the ingress from reporting idle. When the failover
+    engine discards the dead port's TLPs, the parked parts are dropped
+    without an event or a credit report and their cells freed, and the
+    ingress is then idle."""
+    if PORT >= 2:
+        return
+    env = Env(dut, 33, gnt_rate=1.0, ready_rate=1.0, valid_rate=1.0)
+    await env.start()
+    env.tracker.add_peer(0x0200, 7, 192)
+    for tlp in peer_parts(0x0200, 7, 192, 3)[1:]:
+        env.queue(tlp)
+    await cycles(env, 200)
+    assert env.tracker.parks == 2
+    assert int(dut.ing_idle.value) == 0, "idle with parked parts"
+    assert not env.links and not env.drops
+    dut.fo_ing_discard.value = 1
+    await cycles(env, 40)
+    assert int(dut.ing_idle.value) == 1, "parked parts left after the discard"
+    dut.fo_ing_discard.value = 0
+    assert not env.links, "a discarded part was linked"
+    assert [drop["ncell"] for drop in env.drops] == [1, 1], f"drops {env.drops}"
+    assert not env.events and not env.cred_returns and not env.cred_keeps
+    assert not env.tracker.errors and not env.tracker.holds
 
 
 @ing_test

@@ -1,0 +1,82 @@
+module cs_ing_park #(
+    parameter integer SLOTS = 4,
+    parameter integer SLOT_W = 2,
+    parameter integer COUNT_W = 3,
+    parameter integer DESC_W = 320,
+    parameter integer RCRED_W = 9,
+    parameter integer HDR_LSB = 0,
+    parameter integer LK_W = 96,
+    parameter integer AGE_W = 12
+) (
+    input  wire               clk,
+    input  wire               rst_n,
+    // tail slot, loaded every cycle and kept by a put
+    input  wire [ DESC_W-1:0] park_in_desc,
+    input  wire [RCRED_W-1:0] park_in_rcred,
+    input  wire               park_in_ecrc,
+    input  wire               park_put,
+    // a slot leaves, the younger ones move down
+    input  wire               park_take,
+    input  wire [ SLOT_W-1:0] park_take_slot,
+    output wire [COUNT_W-1:0] park_count,
+    // retry read
+    input  wire [ SLOT_W-1:0] park_retry_slot,
+    output wire [   LK_W-1:0] park_retry_hdr,
+    output wire               park_retry_final,
+    // read of the slot that leaves
+    output wire [ DESC_W-1:0] park_take_desc,
+    output wire [RCRED_W-1:0] park_take_rcred,
+    output wire               park_take_ecrc
+);
+
+  localparam [AGE_W-1:0] AGE_LAST = {AGE_W{1'b1}};
+
+  reg     [ DESC_W-1:0] desc_q  [0:SLOTS-1];
+  reg     [RCRED_W-1:0] rcred_q [0:SLOTS-1];
+  reg     [  SLOTS-1:0] ecrc_q;
+  reg     [  AGE_W-1:0] age_q   [0:SLOTS-1];
+  reg     [COUNT_W-1:0] count_q;
+  integer               j;
+
+  // Slot 0 holds the oldest TLP. A take moves every younger slot down by
+  // one, so the slots stay in park order without a list.
+  always @(posedge clk) begin
+    for (j = 0; j < SLOTS; j = j + 1) begin
+      if (park_take && j >= park_take_slot) begin
+        if (j + 1 < SLOTS) begin
+          desc_q[j]  <= desc_q[j+1];
+          rcred_q[j] <= rcred_q[j+1];
+          ecrc_q[j]  <= ecrc_q[j+1];
+        end
+      end else if (count_q == j[COUNT_W-1:0]) begin
+        desc_q[j]  <= park_in_desc;
+        rcred_q[j] <= park_in_rcred;
+        ecrc_q[j]  <= park_in_ecrc;
+      end
+    end
+  end
+
+  // cycles since the park, saturating
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_q <= {COUNT_W{1'b0}};
+      for (j = 0; j < SLOTS; j = j + 1) age_q[j] <= {AGE_W{1'b0}};
+    end else begin
+      count_q <= count_q + {{COUNT_W - 1{1'b0}}, park_put} - {{COUNT_W - 1{1'b0}}, park_take};
+      for (j = 0; j < SLOTS; j = j + 1) begin
+        if (park_take && j >= park_take_slot) begin
+          if (j + 1 < SLOTS) age_q[j] <= (age_q[j+1] == AGE_LAST) ? AGE_LAST : age_q[j+1] + 1'b1;
+        end else if (count_q == j[COUNT_W-1:0]) age_q[j] <= {AGE_W{1'b0}};
+        else if (age_q[j] != AGE_LAST) age_q[j] <= age_q[j] + 1'b1;
+      end
+    end
+  end
+
+  assign park_count = count_q;
+  assign park_retry_hdr = desc_q[park_retry_slot][HDR_LSB+:LK_W];
+  assign park_retry_final = age_q[park_retry_slot] == AGE_LAST;
+  assign park_take_desc = desc_q[park_take_slot];
+  assign park_take_rcred = rcred_q[park_take_slot];
+  assign park_take_ecrc = ecrc_q[park_take_slot];
+
+endmodule
