@@ -516,13 +516,16 @@ split completions of one request received on UP0  in the order the tracker count
 and UP1                                           waits at the lookup while a part of its request
                                                   counted on the other upstream port has not left
                                                   toward the requester
-the parts of a redirected peer read (Completer    the later part waits at the tracker lookup,
-ID bus within the upstream bridge's secondary to  stopping its ingress, until the earlier parts of
-subordinate range, Successful Completion) that    its read have left toward the requester, for at
-went up on UP0 and UP1, the later part returned   most 4,096 cycles. It is dropped as stale after
-first                                             that, which is also the outcome when the host
-                                                  never returns the earlier part, and at once when
-                                                  the read is written off meanwhile
+the parts of a redirected peer read (Completer    the later part is set aside at its upstream
+ID bus within the upstream bridge's secondary to  port, the TLPs behind it pass, and it goes to
+subordinate range, Successful Completion) that    the requester once the earlier parts of its read
+went up on UP0 and UP1, the later part returned   have left toward it. Up to four TLPs are set
+first                                             aside per port, and beyond that the port stops
+                                                  at the later part as for any wait. A part set
+                                                  aside or waiting is dropped as stale after
+                                                  4,096 cycles, which is also the outcome when the
+                                                  host never returns the earlier part, and once
+                                                  the read is written off or answered meanwhile
 one received completion that fails its ECRC       dropped, and ECRC Check Failed is reported
 check and matches no outstanding request          with its header, not Unexpected Completion,
                                                   after the precedence of PCI Express Base

@@ -133,18 +133,8 @@ Targets not met
        crossbar into a queue's candidate (``voq_xb_cand``, -343 ps), which
        needs a registered request in the crossbar, and the ingress's ready
        into the data link layer's receive buffer (``rxb_win_q``, -331 ps).
-       doc/synthesis.rst gives the run. On the final RTL every unit but the
-       ingress meets 2.5 ns alone, the tracker with the least to spare
-       (13.6 ps).
-   * - every unit meets 2.5 ns at the slow corner alone (``make
-       synth-unit``)
-     - ingress -21.4 ps (path report), 4 ps to spare in the layout
-       estimate, on the RTL of ``36bde69``
-     - The room check of the ingress's link decision, from
-       ``u_link.head_cls_q`` to ``u_link.g_room[0].data_left_q``, is 31
-       cells deep and ends in a carry chain of 10 full adders
-       (doc/synthesis.rst, Unit timing). It met the clock in earlier runs,
-       and the later changes to the ingress moved its synthesis.
+       doc/synthesis.rst gives the run. On the final RTL every unit meets
+       2.5 ns alone, the crossbar with the least to spare (16 ps).
 
 Failing tests
 -------------
@@ -319,14 +309,17 @@ Weaknesses
        by a hot reset keeps its place until its tag is used again. Parts of a read
        looked up through the slots' shared port are not held in order against
        parts on UP0 and UP1, which can meet only if the ACS redirect settings
-       change while a peer read is outstanding. A later part of a redirected
-       peer read that the host returns ahead of its earlier parts stops its
-       upstream ingress until they have left, for up to 4,096 cycles
-       (10.24 us). When the host returns an earlier part on the same port
-       behind the later one, as it can after a failover of the completer's
-       path, the earlier part cannot pass the waiting one, so the later part
-       is dropped as stale after 4,096 cycles and the read never completes.
-       A later part that is still waiting when its requester gives the read
+       change while a peer read is outstanding. An upstream ingress parks at
+       most four later parts of redirected peer reads. A fifth one stops the
+       ingress until a slot frees or its own 4,096-cycle bound (10.24 us)
+       ends, and an earlier part behind it on the same port passes it only
+       once it has been parked, so a read whose earlier part waits behind a
+       full park completes only if a slot frees before the bound. A later
+       part parked or waiting at an upstream port that goes DL-down is
+       discarded with the port's other TLPs when the failover run stops
+       waiting for the ingress. When its read is tracked on the surviving
+       path, nothing re-issues the read, and it ends by the requester's
+       Completion Timeout. A later part that is still parked or waiting when its requester gives the read
        up and uses the tag again meets the new request's entry and can pass
        as a part of it. In the same way a late part of the first copy of a
        re-issued peer read waits like a later part of the re-issue's answer,

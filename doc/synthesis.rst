@@ -166,9 +166,9 @@ and the memory its peak resident size, both from the run record
 space, error unit, data link layer, both egress variants, ingress and ordering
 queues were run on 23 December 2026 between 01:01 and 01:28 UTC, on commit
 ``fa97cd4``, whose RTL of those units is that of ``36bde69``, while one or two
-layout runs and simulation shared the machine. The tracker's row was run on
-23 December 2026 between 07:07 and 07:15 UTC on commit ``f72f7a3``, beside
-switch simulations. The other rows were run on commit ``b09a8c2``, and the RTL
+layout runs and simulation shared the machine. The rows of the tracker and
+both ingress variants were run on 23 December 2026 between 07:54 and 08:02
+UTC on the RTL of ``369e644``, beside unit simulations. The other rows were run on commit ``b09a8c2``, and the RTL
 of those units and the constraints that they use have not changed since.
 
 ===============  ========================================  =========  =======  =======  =====  ========  =====  ====  ======
@@ -186,17 +186,19 @@ xbar             ``UNIT=xbar``                                45,602      275   
 dll              ``UNIT=dll``                                 66,605    8,295    9,612     69        52     32  12.5     344
 egr              ``UNIT=egr``                                 85,790   17,592   12,189    143        64     29  24.5     575
 egr, upstream    ``UNIT=egr SYNTH_PARAMS=PORT=0``            107,904   22,460   15,369     32       119     32  12.5     398
-ing              ``UNIT=ing``                                 48,304   10,685    7,237    -21         4     31   6.8     296
+ing              ``UNIT=ing``                                 48,354   10,693    7,246     20        13     35  17.0     299
+ing, upstream    ``UNIT=ing SYNTH_PARAMS=PORT=0``             81,684   17,340   12,347    215        49     31  33.2     450
 sbuf             ``UNIT=sbuf``                               382,761   13,113   50,725     26        74     23  99.0   1,509
 voq              ``UNIT=voq``                                350,943   23,320   46,746     38        45     25  47.2   1,736
-ort              ``UNIT=ort``                              1,091,699  135,296  147,317     14        50     13   459   3,022
+ort              ``UNIT=ort``                              1,077,461  135,304  146,387    120        68     11   420   2,983
 cs_secded64_enc  ``UNIT=common UNIT_TOP=cs_secded64_enc``         92        0       17    719       499      6   0.3      62
 cs_secded64_dec  ``UNIT=common UNIT_TOP=cs_secded64_dec``        277        0       38    434       241     11   0.4      65
 ===============  ========================================  =========  =======  =======  =====  ========  =====  ====  ======
 
 The slack is that of the path report and the estimate that of the layout
 estimate. The egress runs as the slot egress (``PORT`` 2) by default and as
-the upstream egress with ``SYNTH_PARAMS=PORT=0``. The shared buffer holds 32
+the upstream egress with ``SYNTH_PARAMS=PORT=0``, and the ingress in the same
+way. Only the upstream ingress holds park slots. The shared buffer holds 32
 RAM instances, the tracker 10, the VOQ unit 2 and the data link layer 21,
 none of them in the area. ``switch`` in ``rtl/units.txt`` is the top level,
 which ``make synth`` builds with every unit (see below), and it has no unit
@@ -205,20 +207,17 @@ run of its own.
 Unit timing
 -----------
 
-Every unit but the ingress meets 2,500 ps at the slow corner in its own run.
-The tracker has the least to spare, 13.6 ps on the path from the input
-``ing_ort_cl_valid`` into a slot's hold queue (``g_pend[8].void_q``). The
-ingress misses the clock by 21.4 ps in the path report, at four endpoints
-(total negative slack -56.8 ps), and meets it by 4 ps in the layout estimate.
-The endpoints are bits 10 and 11 of the data credit count in both room checks
-of the link decision (``u_link.g_room[0].data_left_q`` and
-``u_link.g_room[1].data_left_q``, -21.4 ps to -7.1 ps), and every one of
-these paths starts at the head TLP's class register
-(``u_link.head_cls_q[0]``). The worst leaves the class register with a
-fan-out of 32 and passes 20 cells of selection and compare logic, four of
-them with fan-outs of 19 to 29. It ends in a carry chain of 10 full adders.
-The ingress met the clock at ``800ff61`` (97 ps), so later changes to the
-unit have moved its synthesis. The miss is listed in doc/known_issues.rst.
+Every unit meets 2,500 ps at the slow corner in its own run. The crossbar has
+the least to spare, 16 ps on the path from ``egr_xb_req_src`` into
+``xb_voq_req_cls``, and the slot ingress 20.3 ps on its room check, from the
+head TLP's class register (``u_link.head_cls_q[0]``) into bit 11 of the data
+credit count (``u_link.g_room[1].data_left_q``), 35 cells deep and ending in
+a carry chain. That path missed the clock by 21.4 ps at ``36bde69``, and its
+logic has not changed since, so its margin is within the variation of
+synthesis from run to run. The
+upstream ingress, with its park slots, meets the clock by 215 ps, and the
+tracker by 120 ps on the close of a slot ingress into its hold queue
+(``g_pend[2].void_q``).
 
 The worst path of each large unit, from the runs above:
 
@@ -226,14 +225,14 @@ The worst path of each large unit, from the runs above:
 unit       worst path                                                        slack   depth
                                                                              (ps)
 =========  ================================================================  ======  =====
-ing        ``u_link.head_cls_q`` to ``u_link.g_room[0].data_left_q``            -21     31
-ort        ``ing_ort_cl_valid`` to ``g_pend[8].void_q``                          14     13
 xbar       ``egr_xb_req_src`` to ``xb_voq_req_cls``                              16     26
+ing        ``u_link.head_cls_q`` to ``u_link.g_room[1].data_left_q``             20     35
 cont       ``dll_cont_active`` to ``g_slot[0].u_synth.synth_inj_hdr``            22     29
 sbuf       ``u_alloc.home_q`` to ``u_alloc.free_map_q``                          26     23
 egr (up)   ``xb_egr_cand`` to ``u_arb.data_room_chg_q``                          32     32
 voq        ``xb_voq_req_tgt`` to ``voq_xb_cand_dcred``                           38     25
 dll        ``u_rply.rs_rot_q`` to ``u_rply.cur_next_start_q``                    69     32
+ort        ``ing_ort_cl_valid`` to ``g_pend[2].void_q``                         120     11
 egr        ``xb_egr_cand`` to ``u_arb.data_room_chg_q``                         143     29
 credit     ``dll_cred_dl_active`` to ``g_port[3].u_link.data_avail_q``          179     23
 =========  ================================================================  ======  =====

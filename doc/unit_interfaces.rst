@@ -458,9 +458,15 @@ ing_ort_lk_hdr     96     the completion's three header dwords
 ing_ort_lk_tbl     4      0 for the upstream table, 1 + k for slot k's table
 ing_ort_lk_upalso  1      also look up the upstream table (slot completion
                           routed to another slot)
+ing_ort_lk_retry   1      the lookup is the retry of a parked TLP (UP0 and UP1)
+ing_ort_lk_final   1      that TLP has been parked for ``CS_ORT_XWAIT`` cycles
+ing_ort_park_room  1      registered: a park slot is free for a park answer
+                          (UP0 and UP1)
 ort_ing_lk_done    1      answer, ``CS_ORT_LK_LAT`` (2) cycles after ``valid``
 ort_ing_lk_hit     1      a matching entry was found and is now held
 ort_ing_lk_wait    1      the entry is held or the port was busy: ask again
+ort_ing_lk_park    1      a later part of a redirected peer read: park the TLP
+                          (UP0 and UP1)
 ort_ing_lk_tbl     4      table of the match
 ort_ing_lk_idx     10     entry of the match
 ort_ing_lk_last    1      the completion finishes the request
@@ -476,7 +482,7 @@ ing_ort_ln_valid   1      a link is presented to the queues, taken or not
                           (upstream ingresses only)
 =================  =====  =====================================================
 
-A lookup that neither hits nor waits marks the completion stale. Answers of one
+A lookup that neither hits, waits nor parks marks the completion stale. Answers of one
 ingress come in order, and every hit closes once, in the order of the hits.
 Updates in flight on the same ingress are forwarded to its next lookup of the
 entry, so the parts of a split completion pass at one per cycle. The tracker

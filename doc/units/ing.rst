@@ -9,7 +9,7 @@ cell writers, the slots take 16-dword beats and own one, and the management
 port (``PORT = NUM_SLOTS + 2``) takes whole TLPs from cs_cfg and owns no
 writer, because its payloads are at most one dword and travel inline.
 
-The unit is split into five modules:
+The unit is split into six modules:
 
 ==================  =========================================================
 module              contents
@@ -22,6 +22,7 @@ cs_ing_route        route decision, ACS, Type 1 to Type 0 conversion, record
 cs_ing_cell         payload realignment, chunk queue, cell writers, cell list
 cs_ing_link         TLP queues, tracker lookup, verdict, link, close, drop,
                     open-TLP bus, error events, received credits
+cs_ing_park         park slots of an upstream ingress
 ==================  =========================================================
 
 Parameters
@@ -327,6 +328,61 @@ voided hold without good by itself. A cut-through link of a hit waits until no c
 the tracker, so that the void shown in its decision cycle is its own. Synthesized completions
 with ``cont_ing_inj_track`` clear skip the lookup and are marked drained.
 
+Park slots
+----------
+
+An upstream ingress has four park slots (``CS_ING_PARK``) for later parts of
+redirected peer reads that come back ahead of their earlier parts (Request
+tracker (cs_ort), Later parts of redirected peer reads). The ingress reports a
+free slot on ``ing_ort_park_room``, from a register that counts the occupied
+slots and the park answers not yet parked. When the tracker answers park, the
+completion is treated as forwarded until it reaches the link stage. Once it
+is complete, it leaves the TLP queue without a link, and its descriptor,
+received data credits and ECRC verdict move into the youngest free slot. The
+TLPs behind it then pass, which PCI Express ordering allows, because posted
+requests, non-posted requests and completions of other Transaction IDs may
+pass a completion (PCI Express Base Specification, Revision 4.0, section
+2.4.1, Table 2-40). A later part of the same read that also gets the park
+answer is parked behind it, and the earlier part that arrives behind them
+passes them. A park answer does not rewind the lookups. A part that turns out
+bad before it is parked is dropped like any other.
+
+The slot keeps the descriptor as the link stage built it, rather than the TLP
+record, end record and cell list, so a parked TLP is linked from one register
+without passing the descriptor logic again. It holds 320 bits of descriptor,
+the received credits, the ECRC verdict and a count of the cycles since the
+park. Slot 0 is the oldest, and a slot that leaves moves the younger ones
+down.
+
+A parked TLP asks the tracker again with ``ing_ort_lk_retry`` set, oldest
+first and then each younger one in turn, one retry at a time. A retry is
+presented when no lookup of the TLP queue is pending or between two lookups
+of a head that waits, and only while no lookup is in flight and no hit of the
+ingress waits for its close. No lookup of the TLP queue is issued until the
+retry's outcome has left the link stage, and the head waits while it is
+pending, so a hit on a retry closes in the order of the hits.
+
+=======================  ================================================
+answer to a retry        outcome
+=======================  ================================================
+hit                      linked as a complete store-and-forward TLP and
+                         closed good at once, with Poisoned TLP Received
+                         and ECRC events as at a forward
+stale                    dropped and its cells freed, with the events
+                         and credit return of a stale completion
+park or wait             stays parked, the next slot is retried
+=======================  ================================================
+
+After 4,095 cycles in its slot a TLP's next retry carries
+``ing_ort_lk_final``, and the tracker answers it stale unless it hits. While
+``fo_ing_discard`` is high no retry is made, and every parked TLP is dropped
+in turn without an event or a credit report, as a discarded TLP is. Parked
+TLPs keep ``ing_idle`` low, so a failover run waits for them or discards them
+like the TLPs still in the queue. A hot reset from the host clears the bus
+numbers of the upstream bridge, so no completion is a peer's afterwards, and
+the next retry of each parked TLP is stale. The slot ingresses have no park
+slots and never receive a park answer.
+
 Completion injection
 --------------------
 
@@ -378,6 +434,7 @@ end queue              8 x 35 bits                     flops
 ECRC queue             8 x 1 bit                       flops
 cell-list queue        8 x 100 bits                    flops
 cell list collector    8 x 12 bits                     flops
+park slots (UP only)   4 x 342 bits                    flops
 =====================  ==============================  ====================
 
 No array exceeds 4,096 bits, so no RAM wrapper is used.
@@ -437,7 +494,8 @@ Limits
 ------
 
 Only one TLP is open at a time, so a second cut-through TLP waits for the
-close of the first.
+close of the first. A fifth later part of redirected peer reads waits at the
+lookup while the four park slots are full, and stops the TLPs behind it.
 
 Verification
 ------------
@@ -484,6 +542,16 @@ test_split_completions     eight 64-byte parts of one read back to back, one
 test_split_voided_part     a part that fails its LCRC after the next part hit:
                            the next part is dropped as stale, the replay
                            passes
+test_park_pass             two later parts parked, a write, a read and a
+                           completion behind them pass, the first part
+                           passes, the parked parts follow in address order
+test_park_stale_and_bound  a parked part whose read is freed is stale on its
+                           retry, one whose earlier part never comes is
+                           retried finally after 4,096 cycles and is stale
+test_park_full             a fifth later part waits at a full park and stops
+                           the write behind it until a parked part hits
+test_park_discard          parked parts keep the ingress from idle and are
+                           dropped quietly by a discard
 test_pause_every_beat      writes of 1, 2, W-1, W, W+1 and 128 dwords, with
                            and without a digest, pausing after each beat in
                            turn: the cells the taken dwords complete are

@@ -6,8 +6,9 @@ matches the completions that come back against it. It holds one upstream table
 of 1024 entries, shared by the two upstream paths, and one table of 128 entries
 for each slot. A completion that matches an entry, with the byte count the
 entry expects, is forwarded. A later part of a redirected peer read that comes
-back ahead of its earlier parts waits for them. Every other completion is
-stale: the tracker counts it, and the ingress drops and logs it.
+back ahead of its earlier parts is parked by its upstream ingress, or waits at
+the lookup when the ingress has no room. Every other completion is stale: the
+tracker counts it, and the ingress drops and logs it.
 
 Both kinds of table are instances of ``cs_ort_tbl``. The upstream table has two
 allocation regions and three compare ports, a slot table one region and one
@@ -155,7 +156,7 @@ count says. This is what lets a synthesized Unsupported Request or Completer
 Abort retire an entry that a real partial completion has just updated. A
 lookup that finds the key on an entry locked by another ingress answers wait.
 A later part of a redirected peer read on UP0 or UP1 whose count is below the
-remaining count answers wait (Later parts of redirected peer reads). A lookup
+remaining count answers park or wait (Later parts of redirected peer reads). A lookup
 that finds a quarantined entry, and any other lookup, is stale.
 
 A hit locks the entry until the completion closes. The update is computed at
@@ -277,9 +278,29 @@ registers the two bus numbers from the configuration space, and a secondary
 bus of 0 makes no completion a peer's. The bus is compared in cycle 0.
 
 A lookup on UP0 or UP1 of a peer's completion with Successful Completion
-status answers wait when it meets a live entry of its key that is unlocked
-and has a remaining count above the completion's byte count. The part then
-waits for the earlier parts of its read. The wait ends in one of three ways:
+status is a later part when it meets a live entry of its key that is unlocked
+and has a remaining count above the completion's byte count. It answers park
+while its ingress reports a free park slot on ``ing_ort_park_room``, and the
+ingress sets the TLP aside and goes on with the TLPs behind it (Ingress
+(cs_ing), Park slots). A park answer takes no hold and is not a wait for the
+two lookups behind it. The room flag is registered in the ingress and does
+not yet show a park answer of the previous cycle, so no park answer is given
+in the cycle after one, and that later part waits instead.
+
+A parked TLP asks again with ``ing_ort_lk_retry`` set. A retry that is still a
+later part answers park again and the TLP stays parked. A retry that hits is
+linked at once, and one that is stale is dropped. The ingress sets
+``ing_ort_lk_final`` on the first retry after the TLP has been parked for
+``CS_ORT_XWAIT`` cycles, and a final retry that is still a later part is
+stale. A write-off, quarantine or free of the entry makes a retry stale as
+well: the write-off's synthesized Completer Abort closes the entry, which is
+then quarantined or free. A retry that meets any other wait (a lock, the
+other ingress's parts, a full hold queue) answers wait, and the TLP stays
+parked. Retries neither start nor end the wait count below, nor change the
+entry the ingress watches for a write-off.
+
+Without room the later part answers wait and waits at the lookup for the
+earlier parts of its read. The wait ends in one of three ways:
 
 * The earlier parts close good and leave toward the requester. The part then
   meets its own byte count and hits, once the parts of its key queued behind
@@ -320,14 +341,24 @@ Two upstream ingresses cannot wait on each other this way while the host
 returns the parts of each link in the order it received them, because the
 waiting part went up after the move and the part it waits for went up before
 it. The cycle bound ends a wait in any case. An earlier part that the host
-returns on the same port behind the later one, as it can after a failover of
-the completer's path, cannot pass the waiting part, so the later part is stale
-at the bound and the read stays incomplete. A cut-through part waits before it
+returns on the same port behind a parked later one, as it can after a
+failover of the completer's path, passes it and restores the address order,
+and so does a re-issued read that the host sends down behind it. A later
+part that waits because the park slots are full stops its upstream ingress
+like any wait, and an earlier part behind it passes only once a slot has
+freed and the later part has been parked. A cut-through part waits before it
 is linked, so none of it has left the ingress.
 
-A waiting part stops its upstream ingress like any wait. Every TLP behind it
-on that port waits for as long as the host takes to return the earlier parts
-on the other port, at most 4,096 cycles (10.24 us).
+=====================  =====  ======  ==============================================
+signal                 dir    width   meaning
+=====================  =====  ======  ==============================================
+ing_ort_lk_retry       in     2       the lookup of UP0 or UP1 is a parked TLP's
+                                      retry
+ing_ort_lk_final       in     2       that TLP has been parked for
+                                      ``CS_ORT_XWAIT`` cycles
+ing_ort_park_room      in     2       registered: the ingress has a free park slot
+ort_ing_lk_park        out    2       park the TLP
+=====================  =====  ======  ==============================================
 
 =====================  =====  ======  ==============================================
 signal                 dir    width   meaning
@@ -351,7 +382,8 @@ voided hold closes without good inside the tracker, which the checker asserts. W
 is full, every lookup of that ingress answers wait.
 
 The two lookups presented on an ingress in the two cycles after a lookup that
-waits also answer wait, unless that wait was itself of this kind. They are in
+waits also answer wait, unless that wait was itself of this kind or answered a
+retry of a parked TLP. A park answer is not a wait. They are in
 flight before an ingress with registered lookup outputs can see the wait, and
 it then presents the waiting completion again and keeps the order of its
 completions. Without this rule the second part of a split read could meet its
@@ -664,8 +696,8 @@ found through the shared port of the slots is not held against parts queued
 on the upstream ingresses, which can meet only when the ACS redirect settings
 change while a peer read is outstanding. A waiting part stops every TLP behind
 it on its ingress, for as long as the requester's egress takes to send the
-parts ahead of it, or for up to 4,096 cycles when it is a later part of a
-redirected peer read that waits for the host to return the earlier parts.
+parts ahead of it. A later part of a redirected peer read does so only while
+the four park slots of its ingress are full, for up to 4,096 cycles.
 
 A directed move or failover that rewrites many entries to one path can leave
 that path's own allocation region short, as described above. Quarantined
@@ -689,23 +721,22 @@ Timing
 ------
 
 Synthesis of the unit (``make synth-unit UNIT=ort SYNTH_THREADS=2``, RTL of
-commit ``f72f7a3``) at the slow corner meets the 2.5 ns clock by 13.6 ps in its
-path report (1,091,699 cells, 135,296 of them registers, 147,317 um2). The
-estimate of the layout (wires, clock tree and port buffers) leaves 50 ps, on
-the path from UP0's registered lookup header (``lk_hdr_p1``) into the lock
-flags of the upstream table (``u_up.tbl_lock_q``). The worst paths of the path
-report are listed below.
+commit ``7d2ec43``) at the slow corner meets the 2.5 ns clock by 119.5 ps in
+its path report (1,077,461 cells, 135,304 of them registers, 146,387 um2). The
+estimate of the layout (wires, clock tree and port buffers) leaves 68 ps. The
+worst paths of the path report are listed below.
 
 ==============================  ======================  ==========  =====
 from                            to                      slack (ps)  depth
 ==============================  ======================  ==========  =====
-``ing_ort_cl_valid`` (input)    ``g_pend[8].void_q``          13.6     13
-``ing_ort_cl_valid`` (input)    ``g_pend[8].sec_q``           17.0     13
-``lk_hdr_p1``                   ``u_up.tbl_lock_q``           75.4     29
+``ing_ort_cl_valid`` (input)    ``g_pend[2].void_q``         119.5     11
+``lk_hdr_p1``                   ``u_up.tbl_lock_q``          124.7     28
+``ing_ort_cl_valid`` (input)    ``g_pend[2].sec_q``          126.8     11
 ==============================  ======================  ==========  =====
 
-The first two are a close of an ingress reaching a hold of its queue in the
-same cycle, and the third is the longest path between registers. The layout
+The first and third are a close of an ingress reaching a hold of its queue in
+the same cycle, and the second is the longest path between registers, from
+UP0's registered lookup header into the lock flags of the upstream table. The layout
 of the whole unit misses the clock by far more (doc/synthesis.rst, Layout
 results).
 
