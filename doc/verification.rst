@@ -990,8 +990,47 @@ test                                            drives and checks
                                                 answers in two parts, the first up on UP1 and the
                                                 second up on UP0 after UP0's return and slot 3's
                                                 failback; the host turns each part down on its own
-                                                link, the second at once and the first 200 cycles
-                                                later; slot 0 receives both parts in address order
+                                                link, the second at once and the first 600 cycles
+                                                later; slot 0 receives both parts in address order,
+                                                and STALE_CNT does not move
+``reflected_split_across_move_standby``,        the same read with both links up, in active/standby
+``_active``                                     on UP0 and in active/active with slot 3 alone on
+                                                UP1; a MOVE takes slot 3 to the other path between
+                                                the parts, and the first part follows the second
+                                                600 cycles later; both reach slot 0 in address order
+``reflected_split_across_failback_active``      active/active with slot 0 on UP1 and slot 3 on UP0;
+                                                the first part goes up on UP1 while UP0 is down and
+                                                the second on UP0 after the failback; as above
+``reflected_split_three_parts``                 a 192-byte read answered in three parts, the first
+                                                on UP0 and the other two on UP1 after a MOVE; the
+                                                second waits for the first with the third behind
+                                                it, and all three reach slot 0 in address order
+``reflected_split_earlier_part_lost``           the host never returns the first part, and the
+                                                second waits on UP1 with a host write to slot 1
+                                                behind it; STALE_CNT, read every few cycles around
+                                                the bound, counts the part no later than 4,396
+                                                cycles after it arrived and in no read started
+                                                before 4,064; the write leaves 4,096 to 4,396
+                                                cycles after the part arrived, and slot 0's read
+                                                stays outstanding until its Completion Timeout
+``reflected_split_across_failover``             active/active with slot 0 on UP1 and slot 3 on UP0;
+                                                the host keeps the first part, UP0 goes down, and
+                                                the second part comes back on UP1 followed by the
+                                                first and a host write; the second is dropped at
+                                                the bound as above, the first then reaches slot 0,
+                                                and the read stays outstanding
+``reflected_split_wait_ended_by_failover``      the second part waits on UP1 with a write behind it
+                                                as in the lost part case, and UP0's DL-down makes
+                                                the walk re-issue the read, which ends the wait; the
+                                                write leaves only after the DL-down, and the answer
+                                                to the re-issue alone completes slot 0's read within
+                                                4,096 cycles of the second part's arrival
+``reflected_split_host_completion_stale``       with UP0 down slot 0 reads host memory on UP1; after
+                                                UP0's return the host sends the second part on UP0,
+                                                followed by a write, and the first on UP1 600 cycles
+                                                later; the second is stale at once, the write
+                                                leaves within 200 cycles, and the read stays
+                                                outstanding
 ``failover_late_answers_beside_reissues``       60 reads of the slots outstanding on UP0 at DL-down;
                                                 the host answers them on UP1 and answers each re-issue
                                                 one to eight cycles after it arrives; one completion
@@ -1465,7 +1504,14 @@ switching and performance      ``main_path``, ``idle_latency``, ``upstream_busy`
                                ``duplicate_completions_dropped``,
                                ``reflected_reissue_meets_held_read``,
                                ``reflected_reissue_meets_held_read_mirror``,
-                               ``reflected_split_completion_across_return``
+                               ``reflected_split_completion_across_return``,
+                               ``reflected_split_across_move_standby``,
+                               ``reflected_split_across_failback_active``,
+                               ``reflected_split_three_parts``,
+                               ``reflected_split_earlier_part_lost``,
+                               ``reflected_split_across_failover``,
+                               ``reflected_split_wait_ended_by_failover``,
+                               ``reflected_split_host_completion_stale``
 credits and ordering           ``ordering_backpressure``, ``credits_zero_then_bursts``,
                                ``one_posted_credit``, ``credit_allowance``
 configuration and resets       ``config_register_map``, ``core_reset_mid_traffic``,

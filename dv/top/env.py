@@ -543,6 +543,14 @@ class SwitchEnv:
     def revive(self, port):
         self.present[port] = True
 
+    def completion_timeout(self, port, requester, tag):
+        """The requester's Completion Timeout ends a request that the switch
+        will not complete, so neither the model nor the invariant owes it a
+        completion any more."""
+        self.trace.write({"ev": "completion_timeout", "cycle": self.cycle, "port": port,
+                          "requester": requester, "tag": tag})
+        self.invariants.outstanding.pop((port, requester, tag), None)
+
     async def guarded(self, coroutine):
         try:
             return await coroutine

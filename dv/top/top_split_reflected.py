@@ -1,21 +1,33 @@
 import cocotb
 
-from model.config import ACS_CONTROL, ACS_CR, ACS_RR
-from model.tlp import Tlp, bdf, make_completion, make_mem_read
+from model.config import ACS_CONTROL, ACS_CR, ACS_RR, VSEC
+from model.switch import PEER_WAIT_CYCLES
+from model.tlp import Tlp, bdf, make_completion, make_mem_read, make_mem_write
 from top.scenario import REFERENCE, bar_address, bring_up
 from top.top_failover import FO_BUSY, VSEC_FO_STS, kill
+from top.top_failover_corners import move
 
+VSEC_STALE_CNT = VSEC + 0x118
 REQUESTER_SLOT = 0
 COMPLETER_SLOT = 3
+WRITE_SLOT = 1
 FUNCTION = 4
 TAG = 2
 READ_BYTES = 128
 PART_BYTES = 64
-# cycles the host keeps the first part after the second has reached UP0
-HOST_DELAY = 200
+# cycles the host keeps the earlier part after the later one has come back
+HOST_DELAY = 600
 # cycles after UP0's return by which the failback of the slots has started
 FAILBACK_START = 1000
 ANSWER_WAIT = 4000
+# cycles past the wait bound within which a dropped part lets its ingress go
+BOUND_SLACK = 300
+# cycles within which a host completion is dropped without waiting
+PROMPT_DROP = 200
+# STALE_CNT is read from this many cycles before the wait bound, and one
+# read takes at most about POLL_STEP cycles
+POLL_LEAD = 200
+POLL_STEP = 32
 
 
 def is_read(body):
@@ -30,112 +42,562 @@ def requester_of(body):
     return int.from_bytes(body[8:10] if is_completion(body) else body[4:6], "big")
 
 
-@cocotb.test(skip=REFERENCE)
-async def reflected_split_completion_across_return(dut):
-    """ACS P2P Request and Completion Redirect in every downstream bridge.
-    With UP0 down, slot 0 reads 128 bytes of slot 3's window, and the host
-    turns the read back down on UP1. Slot 3 answers in two parts. The
-    first goes up on UP1, UP0 returns, and the second goes up on UP0 once
-    slot 3 has moved back there. The host turns each part down on the link
-    it came up on, in the order of that link, a part on UP0 at once and
-    the parts on UP1 200 cycles after the second part reached the host.
-    Slot 0 must receive both parts, in address order."""
-    env = await bring_up(dut, "reflected_split_completion_across_return", modules=[0, 1, 2, 3])
+class Arrivals:
+    """Cycles at which chosen TLPs first cross chosen ports of the switch, fed
+    from the port events like the trace."""
+
+    def __init__(self, env):
+        self.watched = {}
+        self.seen = {}
+        env.sink.targets.append(self)
+
+    def watch(self, name, body, ports, direction="rx"):
+        self.watched[(bytes(body), direction)] = (name, ports)
+
+    def tlp(self, cycle, port, direction, data, seq=None, status="good"):
+        item = self.watched.get((bytes(data), direction))
+        if item is not None and status == "good" and port in item[1] and item[0] not in self.seen:
+            self.seen[item[0]] = cycle
+
+
+async def stale_count(env):
+    return await env.apb_read(0, VSEC_STALE_CNT)
+
+
+async def redirect_peers(env):
     for slot in env.endpoints:
         await env.rc.config_write_dword(env.rc_dsp_id(slot), ACS_CONTROL, (ACS_RR | ACS_CR) << 16)
-    requester = bdf(env.endpoints[REQUESTER_SLOT][0].pcie_id.bus, 0, FUNCTION)
-    completer = int(env.endpoints[COMPLETER_SLOT][0].pcie_id)
-    address = bar_address(env, COMPLETER_SLOT)
-    data = env.rng.randbytes(READ_BYTES)
 
-    # the host turns the read and the redirected parts back down, and keeps
-    # the parts that come up on UP1 until the second part has arrived
-    kept = []
-    parts_up = []
 
-    def keep_first(partner, body):
-        if is_completion(body) and requester_of(body) == requester:
-            parts_up.append(partner.name)
-            if partner.name == "UP1":
-                kept.append(body)
+async def failback(env, port="UP0"):
+    env.revive(port)
+    await env.links_active([port], limit=20000)
+    await env.cycles(FAILBACK_START)
+    await idle_engine(env, f"the failback to {port}")
+
+
+async def idle_engine(env, what):
+    for _ in range(400):
+        if not await env.apb_read(0, VSEC_FO_STS) & FO_BUSY:
+            return
+    raise AssertionError(f"{what} never finished")
+
+
+class SplitPeerRead:
+    """One read of the completer slot's window under ACS P2P Request and
+    Completion Redirect. The host turns the read and every part straight
+    back down on the link it came up on, except the parts listed in `keep`,
+    which it holds until the test gives them back. The completer answers by
+    hand, and the requester's parts stop at its port. With `host` the read
+    goes to host memory instead, and the test sends the host's parts."""
+
+    def __init__(self, env, sizes, keep=(), host=False):
+        self.env = env
+        self.sizes = list(sizes)
+        self.total = sum(self.sizes)
+        self.keep = set(keep)
+        self.host = host
+        self.requester = bdf(env.endpoints[REQUESTER_SLOT][0].pcie_id.bus, 0, FUNCTION)
+        if host:
+            self.completer = 0
+            self.address = env.rc.alloc_region(4096)[0]
+        else:
+            self.completer = int(env.endpoints[COMPLETER_SLOT][0].pcie_id)
+            self.address = bar_address(env, COMPLETER_SLOT)
+        self.data = env.rng.randbytes(self.total)
+        self.read = make_mem_read(self.address, self.total // 4, self.requester, TAG)
+        self.parts = []
+        offset = 0
+        for size in self.sizes:
+            self.parts.append(make_completion(self.read, self.completer, payload=self.data[offset:offset + size],
+                                              byte_count=self.total - offset,
+                                              lower_address=(self.address + offset) & 0x7F))
+            offset += size
+        self.bodies = [part.raw for part in self.parts]
+        self.up = {}
+        self.kept = {}
+        self.at_completer = []
+        self.at_host = []
+        self.at_requester = []
+        self.arrivals = Arrivals(env)
+        for index, body in enumerate(self.bodies):
+            self.arrivals.watch(f"part {index + 1}", body, ("UP0", "UP1"))
+
+    def install(self):
+        env = self.env
+        env.host_port.intercept = self._at_host
+        env.host_port.reflect = self._reflect
+        env.ports[1 + COMPLETER_SLOT].intercept = self._at_completer
+        env.ports[1 + REQUESTER_SLOT].intercept = self._at_requester
+
+    def remove(self):
+        env = self.env
+        env.host_port.intercept = None
+        env.host_port.reflect = None
+        env.ports[1 + COMPLETER_SLOT].intercept = None
+        env.ports[1 + REQUESTER_SLOT].intercept = None
+
+    def _ours(self, body):
+        return requester_of(body) == self.requester and (is_read(body) or is_completion(body))
+
+    def _reflect(self, body):
+        return self._ours(body) and not self.host
+
+    def _at_host(self, partner, body):
+        if not self._ours(body):
+            return False
+        if self.host:
+            self.at_host.append((partner.name, body))
+            return True
+        if is_completion(body) and body in self.bodies:
+            index = self.bodies.index(body)
+            self.up.setdefault(index, (partner.name, self.env.cycle))
+            if index in self.keep:
+                self.kept[index] = (partner.name, body)
                 return True
         return False
 
-    env.host_port.intercept = keep_first
-    env.host_port.reflect = lambda body: (is_read(body) or is_completion(body)) and requester_of(body) == requester
-
-    # slot 3 answers by hand, and slot 0's completions stop at its port
-    at_completer = []
-    at_requester = []
-
-    def take_read(partner, body):
-        if is_read(body) and requester_of(body) == requester:
-            at_completer.append(body)
+    def _at_completer(self, partner, body):
+        if is_read(body) and requester_of(body) == self.requester:
+            self.at_completer.append((self.env.cycle, body))
             return True
         return False
 
-    def take_parts(partner, body):
-        if is_completion(body) and requester_of(body) == requester:
-            at_requester.append((env.cycle, Tlp(body)))
+    def _at_requester(self, partner, body):
+        if is_completion(body) and requester_of(body) == self.requester:
+            self.at_requester.append((self.env.cycle, Tlp(body)))
             return True
         return False
 
-    env.ports[1 + COMPLETER_SLOT].intercept = take_read
-    env.ports[1 + REQUESTER_SLOT].intercept = take_parts
+    async def issue(self):
+        self.env.partners[f"DS{REQUESTER_SLOT}"].send(self.read.raw)
+        if self.host:
+            await self.env.wait_for(lambda: self.at_host, 2000, "the read at the host")
+        else:
+            await self.env.wait_for(lambda: self.at_completer, 2000, "the reflected read at the completer")
 
+    async def send(self, *indexes):
+        """The completer sends parts, which the host takes or turns back."""
+        for index in indexes:
+            self.env.partners[f"DS{COMPLETER_SLOT}"].send(self.bodies[index])
+        await self.env.wait_for(lambda: all(index in self.up for index in indexes), 2000,
+                                f"parts {', '.join(str(index + 1) for index in indexes)} at the host")
+
+    def answer_again(self):
+        """The completer answers the newest copy of the read in one part."""
+        read = Tlp(self.at_completer[-1][1])
+        offset = read.address - self.address
+        size = read.request_byte_count()
+        answer = make_completion(read, self.completer, payload=self.data[offset:offset + size],
+                                 byte_count=size, lower_address=read.address & 0x7F)
+        self.env.partners[f"DS{COMPLETER_SLOT}"].send(answer.raw)
+
+    def give_back(self, index, port=None):
+        """The host turns a kept part down, on the link it came up on unless
+        told otherwise, or sends a host part on `port`."""
+        if self.host:
+            self.env.partners[port].send(self.bodies[index])
+            return
+        came, body = self.kept.pop(index)
+        self.env.partners[port or came].send(body)
+
+    def arrived(self, index):
+        return self.arrivals.seen.get(f"part {index + 1}")
+
+    async def wait_arrived(self, *indexes):
+        await self.env.wait_for(lambda: all(self.arrived(index) is not None for index in indexes), 2000,
+                                f"parts {', '.join(str(index + 1) for index in indexes)} at the switch")
+
+    def received(self):
+        return sum(len(tlp.payload) for _, tlp in self.at_requester)
+
+    async def wait_complete(self, limit=ANSWER_WAIT):
+        try:
+            await self.env.wait_for(lambda: self.received() >= self.total, limit, "every part at the requester")
+        except AssertionError:
+            pass
+
+    def report(self):
+        parts = ", ".join(f"Byte Count {tlp.byte_count} at cycle {cycle}" for cycle, tlp in self.at_requester)
+        up = ", ".join(f"part {index + 1} on {port} by cycle {cycle}"
+                       for index, (port, cycle) in sorted(self.up.items()))
+        arrived = ", ".join(f"{name} at cycle {cycle}" for name, cycle in sorted(self.arrivals.seen.items()))
+        self.env.dut._log.info(f"{self.env.name}: up: {up or 'nothing'}; back at the switch: {arrived or 'nothing'}; "
+                               f"at the requester: {parts or 'nothing'}")
+
+    def problems(self, expected=None):
+        """The requester must have received the parts named, in address
+        order, each once."""
+        expected = list(range(len(self.parts))) if expected is None else expected
+        counts = [tlp.byte_count for _, tlp in self.at_requester]
+        wanted = [self.parts[index].byte_count for index in expected]
+        received = b"".join(tlp.payload for _, tlp in self.at_requester)
+        data = b"".join(self.parts[index].payload for index in expected)
+        if counts != wanted or received != data:
+            return [f"read {self.requester:04x} tag {TAG}: the requester received Byte Counts {counts} and "
+                    f"{len(received)} bytes, expected {wanted} in address order"]
+        return []
+
+    def end_outstanding(self):
+        """The part that the switch dropped leaves the read outstanding, and
+        the requester's Completion Timeout ends it."""
+        self.env.completion_timeout(f"DS{REQUESTER_SLOT}", self.requester, TAG)
+
+
+async def finish(env, split, problems):
+    split.remove()
+    await env.drain(limit=20000)
+    problems = problems + env.finish()
+    assert not problems, f"{env.name}: " + "\n  ".join(problems[:20])
+
+
+async def every_part_in_order(env, split, stale_before, problems=()):
+    await split.wait_complete()
+    split.report()
+    problems = list(problems) + split.problems()
+    stale = await stale_count(env) - stale_before
+    if stale:
+        problems.append(f"STALE_CNT rose by {stale}")
+    if env.model.counts.get("peer_wait", 0) < 1:
+        problems.append("the model saw no part wait for an earlier one")
+    await finish(env, split, problems)
+
+
+@cocotb.test(skip=REFERENCE)
+async def reflected_split_completion_across_return(dut):
+    """Active/standby on UP0. With UP0 down, slot 0 reads 128 bytes of slot
+    3's window, and the host turns the read back down on UP1. Slot 3
+    answers in two parts. The first goes up on UP1 and the host keeps it.
+    UP0 returns, and the second part goes up on UP0 once slot 3 has moved
+    back there and comes straight back down. The host turns the first part
+    down on UP1 600 cycles later. Slot 0 must receive both parts, in
+    address order."""
+    env = await bring_up(dut, "reflected_split_completion_across_return", modules=[0, 1, 2, 3])
+    await redirect_peers(env)
+    split = SplitPeerRead(env, [PART_BYTES, PART_BYTES], keep={0})
+    split.install()
     await kill(env, "UP0")
     await env.wait_for(lambda: env.model.bound_path(f"DS{COMPLETER_SLOT}") == 1
                        and env.model.bound_path(f"DS{REQUESTER_SLOT}") == 1, 4000, "the slots on UP1")
     await env.cycles(1000)
+    stale_before = await stale_count(env)
 
-    read = make_mem_read(address, READ_BYTES // 4, requester, TAG)
-    env.partners[f"DS{REQUESTER_SLOT}"].send(read.raw)
-    await env.wait_for(lambda: at_completer, 2000, "the reflected read at slot 3")
-    parts = [make_completion(read, completer, payload=data[offset:offset + PART_BYTES],
-                             byte_count=READ_BYTES - offset, lower_address=(address + offset) & 0x7F)
-             for offset in range(0, READ_BYTES, PART_BYTES)]
-
-    completer_port = env.partners[f"DS{COMPLETER_SLOT}"]
-    completer_port.send(parts[0].raw)
-    await env.wait_for(lambda: kept, 2000, "the first part at the host on UP1")
-    first_up = env.cycle
-
-    env.revive("UP0")
-    await env.links_active(["UP0"], limit=20000)
-    await env.cycles(FAILBACK_START)
-    for _ in range(400):
-        if not await env.apb_read(0, VSEC_FO_STS) & FO_BUSY:
-            break
-    else:
-        raise AssertionError("the failback to UP0 never finished")
-    completer_port.send(parts[1].raw)
-    await env.wait_for(lambda: len(parts_up) == 2, 2000, "the second part at the host")
-    second_up = env.cycle
+    await split.issue()
+    await split.send(0)
+    await failback(env)
+    await split.send(1)
+    await split.wait_arrived(1)
     await env.cycles(HOST_DELAY)
-    for body in kept:
-        env.partners["UP1"].send(body)
-    first_down = env.cycle
+    split.give_back(0)
+    await every_part_in_order(env, split, stale_before)
 
-    try:
-        await env.wait_for(lambda: sum(len(tlp.payload) for _, tlp in at_requester) >= READ_BYTES, ANSWER_WAIT,
-                           "both parts at slot 0")
-    except AssertionError:
-        pass
-    dut._log.info(f"parts up on {' and '.join(parts_up)}, the first by cycle {first_up} and the second by cycle "
-                  f"{second_up}, parts kept on UP1 turned down at cycle {first_down}; slot 0 received "
-                  + (", ".join(f"Byte Count {tlp.byte_count} at cycle {cycle}" for cycle, tlp in at_requester)
-                     or "nothing"))
-    env.host_port.intercept = None
-    env.host_port.reflect = None
-    env.ports[1 + COMPLETER_SLOT].intercept = None
-    env.ports[1 + REQUESTER_SLOT].intercept = None
-    await env.drain(limit=20000)
 
+async def across_move(dut, name, active_active, affinity):
+    """The service processor moves slot 3 to the other path between the
+    parts of slot 0's read."""
+    env = await bring_up(dut, name, modules=[0, 1, 2, 3], active_active=active_active, affinity=affinity)
+    await redirect_peers(env)
+    split = SplitPeerRead(env, [PART_BYTES, PART_BYTES], keep={0})
+    split.install()
+    stale_before = await stale_count(env)
+    first_path = env.model.bound_path(f"DS{COMPLETER_SLOT}")
+
+    await split.issue()
+    await split.send(0)
+    await move(env, COMPLETER_SLOT, 1 - first_path)
+    await split.send(1)
+    await split.wait_arrived(1)
+    await env.cycles(HOST_DELAY)
+    split.give_back(0)
     problems = []
-    counts = [tlp.byte_count for _, tlp in at_requester]
-    received = b"".join(tlp.payload for _, tlp in at_requester)
-    if counts != [READ_BYTES, READ_BYTES - PART_BYTES] or received != data:
-        problems.append(f"read {requester:04x} tag {TAG}: slot 0 received Byte Counts {counts} and "
-                        f"{len(received)} bytes, expected {[READ_BYTES, READ_BYTES - PART_BYTES]} in address order")
-    problems += env.finish()
-    assert not problems, "reflected_split_completion_across_return: " + "\n  ".join(problems[:20])
+    ports = [split.up[index][0] for index in (0, 1)]
+    if ports != [f"UP{first_path}", f"UP{1 - first_path}"]:
+        problems.append(f"the parts went up on {ports}")
+    await every_part_in_order(env, split, stale_before, problems)
+
+
+@cocotb.test(skip=REFERENCE)
+async def reflected_split_across_move_standby(dut):
+    """Active/standby on UP0 with both links up. Slot 0 reads 128 bytes of
+    slot 3's window, and slot 3 sends the first part on UP0, which the host
+    keeps. A MOVE takes slot 3 to UP1, where the second part goes up and
+    comes straight back down. The host turns the first part down on UP0
+    600 cycles later, and slot 0 must receive both parts in address
+    order."""
+    await across_move(dut, "reflected_split_across_move_standby", False, 0)
+
+
+@cocotb.test(skip=REFERENCE)
+async def reflected_split_across_move_active(dut):
+    """Active/active with slot 3 alone on UP1: slot 0's read goes up on UP0,
+    slot 3's first part goes up on UP1 and the host keeps it, and a MOVE
+    takes slot 3 to UP0 for the second part, which comes back first."""
+    await across_move(dut, "reflected_split_across_move_active", True, 1 << COMPLETER_SLOT)
+
+
+@cocotb.test(skip=REFERENCE)
+async def reflected_split_across_failback_active(dut):
+    """Active/active with slot 0 on UP1 and slot 3 on UP0. With UP0 down,
+    slot 3's first part goes up on UP1 and the host keeps it. UP0 returns,
+    the failback takes slot 3 back to UP0, and the second part goes up there
+    and comes straight back down. The first part follows on UP1 600 cycles
+    later, and slot 0 must receive both in address order."""
+    env = await bring_up(dut, "reflected_split_across_failback_active", modules=[0, 1, 2, 3],
+                         active_active=True, affinity=1 << REQUESTER_SLOT)
+    await redirect_peers(env)
+    split = SplitPeerRead(env, [PART_BYTES, PART_BYTES], keep={0})
+    split.install()
+    await kill(env, "UP0")
+    await env.wait_for(lambda: env.model.bound_path(f"DS{COMPLETER_SLOT}") == 1, 4000, "slot 3 on UP1")
+    await idle_engine(env, "the failover to UP1")
+    stale_before = await stale_count(env)
+
+    await split.issue()
+    await split.send(0)
+    await failback(env)
+    await split.send(1)
+    await split.wait_arrived(1)
+    await env.cycles(HOST_DELAY)
+    split.give_back(0)
+    problems = []
+    ports = [split.up[index][0] for index in (0, 1)]
+    if ports != ["UP1", "UP0"]:
+        problems.append(f"the parts went up on {ports}")
+    await every_part_in_order(env, split, stale_before, problems)
+
+
+@cocotb.test(skip=REFERENCE)
+async def reflected_split_three_parts(dut):
+    """Active/standby on UP0 with both links up. Slot 0 reads 192 bytes of
+    slot 3's window. Slot 3 sends the first part on UP0, which the host
+    keeps, moves to UP1 and sends the second and third parts there, which
+    come straight back down. The second waits for the first and holds the
+    third behind it. Slot 0 must receive all three in address order."""
+    env = await bring_up(dut, "reflected_split_three_parts", modules=[0, 1, 2, 3])
+    await redirect_peers(env)
+    split = SplitPeerRead(env, [PART_BYTES] * 3, keep={0})
+    split.install()
+    stale_before = await stale_count(env)
+
+    await split.issue()
+    await split.send(0)
+    await move(env, COMPLETER_SLOT, 1)
+    await split.send(1, 2)
+    await split.wait_arrived(1, 2)
+    await env.cycles(HOST_DELAY)
+    split.give_back(0)
+    await every_part_in_order(env, split, stale_before)
+
+
+class WriteBehind:
+    """A host write to slot 1 sent on one upstream link behind a part, to
+    see when that port's ingress moves again."""
+
+    def __init__(self, env, split, port):
+        self.env = env
+        self.port = port
+        address = bar_address(env, WRITE_SLOT) + 0x800
+        self.body = make_mem_write(address, env.rng.randbytes(64), 0).raw
+        split.arrivals.watch("write out", self.body, (f"DS{WRITE_SLOT}",), direction="tx")
+
+    def send(self):
+        self.env.partners[self.port].send(self.body)
+
+
+async def dropped_after_bound(env, split, index, stale_before, problems):
+    """Part `index` waited at the lookup and was dropped after the bound.
+    STALE_CNT is read from shortly before the bound until it counts the
+    part, and a read that starts after the drop sees it, so the start of
+    the last read without it bounds the drop from below. The write behind
+    the part leaves no earlier, and soon after."""
+    arrived = split.arrived(index)
+    seen = split.arrivals.seen
+    await env.cycles(arrived + PEER_WAIT_CYCLES - POLL_LEAD - env.cycle)
+    unchanged = counted = None
+    while env.cycle - arrived < PEER_WAIT_CYCLES + 2 * BOUND_SLACK:
+        start = env.cycle
+        if await stale_count(env) != stale_before:
+            counted = env.cycle
+            break
+        unchanged = start
+    if counted is None:
+        problems.append(f"STALE_CNT had not counted part {index + 1} {env.cycle - arrived} cycles after it arrived")
+    elif unchanged is None or unchanged - arrived < PEER_WAIT_CYCLES - POLL_STEP:
+        problems.append(f"part {index + 1} was dropped before a read of STALE_CNT that started "
+                        f"{None if unchanged is None else unchanged - arrived} cycles after the part arrived")
+    elif counted - arrived > PEER_WAIT_CYCLES + BOUND_SLACK:
+        problems.append(f"STALE_CNT counted part {index + 1} only {counted - arrived} cycles after it arrived")
+    await env.wait_for(lambda: "write out" in seen, 2000, "the write behind the part at slot 1")
+    waited = seen["write out"] - arrived
+    if not PEER_WAIT_CYCLES <= waited <= PEER_WAIT_CYCLES + BOUND_SLACK:
+        problems.append(f"the write behind part {index + 1} left slot 1's port {waited} cycles after the part "
+                        f"arrived, expected {PEER_WAIT_CYCLES} to {PEER_WAIT_CYCLES + BOUND_SLACK}")
+    env.dut._log.info(f"{env.name}: part {index + 1} arrived at cycle {arrived}; STALE_CNT unchanged in a read "
+                      f"started {None if unchanged is None else unchanged - arrived} cycles later and counted it "
+                      f"{None if counted is None else counted - arrived} cycles later; the write behind it "
+                      f"left {waited} cycles later")
+
+
+@cocotb.test(skip=REFERENCE)
+async def reflected_split_earlier_part_lost(dut):
+    """Active/standby on UP0 with both links up. Slot 3 sends the first part
+    of slot 0's read on UP0 and the host never returns it. After a MOVE to
+    UP1 the second part comes back down on UP1, followed by a host write to
+    slot 1. The part waits at the lookup, stopping UP1's ingress, and is
+    dropped as stale once it has waited 4,096 cycles. The write then
+    leaves, and slot 0's read stays outstanding until its own Completion
+    Timeout."""
+    env = await bring_up(dut, "reflected_split_earlier_part_lost", modules=[0, 1, 2, 3])
+    await redirect_peers(env)
+    split = SplitPeerRead(env, [PART_BYTES, PART_BYTES], keep={0})
+    write = WriteBehind(env, split, "UP1")
+    split.install()
+    stale_before = await stale_count(env)
+
+    await split.issue()
+    await split.send(0)
+    await move(env, COMPLETER_SLOT, 1)
+    await split.send(1)
+    await env.cycles(1)
+    write.send()
+    await split.wait_arrived(1)
+    problems = []
+    await dropped_after_bound(env, split, 1, stale_before, problems)
+    await env.cycles(500)
+    split.report()
+    if split.at_requester:
+        problems.append(f"slot 0 received {len(split.at_requester)} parts, expected none")
+    split.end_outstanding()
+    await finish(env, split, problems)
+
+
+@cocotb.test(skip=REFERENCE)
+async def reflected_split_across_failover(dut):
+    """Active/active with slot 0 on UP1 and slot 3 on UP0. Slot 3's first
+    part goes up on UP0 and the host keeps it. UP0 goes down, slot 3 moves
+    to UP1, and the second part goes up there and comes straight back down.
+    The host then turns the first part down on UP1, the only live link, so
+    it arrives behind the waiting second part. The second part is dropped
+    as stale after 4,096 cycles, the first then reaches slot 0, and the
+    read stays outstanding until slot 0's Completion Timeout."""
+    env = await bring_up(dut, "reflected_split_across_failover", modules=[0, 1, 2, 3],
+                         active_active=True, affinity=1 << REQUESTER_SLOT)
+    await redirect_peers(env)
+    split = SplitPeerRead(env, [PART_BYTES, PART_BYTES], keep={0})
+    write = WriteBehind(env, split, "UP1")
+    split.install()
+    stale_before = await stale_count(env)
+
+    await split.issue()
+    await split.send(0)
+    await kill(env, "UP0")
+    await env.wait_for(lambda: env.model.bound_path(f"DS{COMPLETER_SLOT}") == 1, 4000, "slot 3 on UP1")
+    await idle_engine(env, "the failover to UP1")
+    await split.send(1)
+    await env.cycles(1)
+    split.give_back(0, "UP1")
+    write.send()
+    await split.wait_arrived(0, 1)
+    problems = []
+    await dropped_after_bound(env, split, 1, stale_before, problems)
+    await env.cycles(500)
+    split.report()
+    problems += split.problems(expected=[0])
+    stale = await stale_count(env) - stale_before
+    if stale != 1:
+        problems.append(f"STALE_CNT rose by {stale}, expected 1")
+    split.end_outstanding()
+    await finish(env, split, problems)
+
+
+@cocotb.test(skip=REFERENCE)
+async def reflected_split_wait_ended_by_failover(dut):
+    """Active/standby on UP0 with both links up. Slot 3 sends the first part
+    of slot 0's read on UP0 and the host keeps it. After a MOVE to UP1 the
+    second part comes back down on UP1 and waits. UP0 then goes down, and
+    the failover walk re-issues the read on UP1, which ends the wait: the
+    second part is stale. A host write to slot 1 behind the part leaves
+    only then. The host turns the re-issue down to slot 3, and its answer
+    alone completes slot 0's read, well before the wait bound."""
+    env = await bring_up(dut, "reflected_split_wait_ended_by_failover", modules=[0, 1, 2, 3])
+    await redirect_peers(env)
+    split = SplitPeerRead(env, [PART_BYTES, PART_BYTES], keep={0})
+    write = WriteBehind(env, split, "UP1")
+    split.install()
+    stale_before = await stale_count(env)
+
+    await split.issue()
+    await split.send(0)
+    await move(env, COMPLETER_SLOT, 1)
+    await split.send(1)
+    await env.cycles(1)
+    write.send()
+    await split.wait_arrived(1)
+    await env.cycles(HOST_DELAY)
+    problems = []
+    if split.at_requester or "write out" in split.arrivals.seen:
+        problems.append("the second part or the write behind it left before the walk")
+    await kill(env, "UP0")
+    killed = env.cycle
+    await env.wait_for(lambda: len(split.at_completer) == 2, 3000, "the re-issued read at slot 3")
+    split.answer_again()
+    await split.wait_complete(PEER_WAIT_CYCLES - HOST_DELAY - (env.cycle - killed))
+    complete = env.cycle - split.arrived(1)
+    split.report()
+    write_out = split.arrivals.seen.get("write out")
+    if write_out is None or write_out < killed:
+        problems.append(f"the write behind the second part left at cycle {write_out}, expected after the "
+                        f"DL-down of UP0 at cycle {killed}")
+    counts = [tlp.byte_count for _, tlp in split.at_requester]
+    received = b"".join(tlp.payload for _, tlp in split.at_requester)
+    if counts != [READ_BYTES] or received != split.data:
+        problems.append(f"slot 0 received Byte Counts {counts} and {len(received)} bytes, expected the "
+                        f"re-issue's answer alone")
+    elif complete >= PEER_WAIT_CYCLES:
+        problems.append(f"slot 0's read completed {complete} cycles after the second part arrived")
+    stale = await stale_count(env) - stale_before
+    if stale != 1:
+        problems.append(f"STALE_CNT rose by {stale}, expected 1")
+    await finish(env, split, problems)
+
+
+@cocotb.test(skip=REFERENCE)
+async def reflected_split_host_completion_stale(dut):
+    """Active/standby on UP0. With UP0 down, slot 0 reads 128 bytes of host
+    memory on UP1. UP0 returns, and the host sends the second part of its
+    answer on UP0 first, followed by a host write to slot 1, and the first
+    part on UP1 600 cycles later. A host completion never waits: the second
+    part is dropped as stale at once, the write behind it goes on, the
+    first part reaches slot 0 and the read stays outstanding until slot 0's
+    Completion Timeout."""
+    env = await bring_up(dut, "reflected_split_host_completion_stale", modules=[0, 1, 2, 3])
+    await redirect_peers(env)
+    split = SplitPeerRead(env, [PART_BYTES, PART_BYTES], host=True)
+    write = WriteBehind(env, split, "UP0")
+    split.install()
+    await kill(env, "UP0")
+    await env.wait_for(lambda: env.model.bound_path(f"DS{REQUESTER_SLOT}") == 1, 4000, "slot 0 on UP1")
+    await idle_engine(env, "the failover to UP1")
+    stale_before = await stale_count(env)
+
+    await split.issue()
+    await failback(env)
+    split.give_back(1, "UP0")
+    write.send()
+    await split.wait_arrived(1)
+    arrived = split.arrived(1)
+    problems = []
+    seen = split.arrivals.seen
+    await env.wait_for(lambda: "write out" in seen, PROMPT_DROP + 2000, "the write behind the part at slot 1")
+    if seen["write out"] - arrived > PROMPT_DROP:
+        problems.append(f"the write behind the second part left {seen['write out'] - arrived} cycles after "
+                        f"the part arrived, expected at most {PROMPT_DROP}")
+    if await stale_count(env) - stale_before != 1:
+        problems.append("STALE_CNT did not count the second part at once")
+    await env.cycles(HOST_DELAY)
+    split.give_back(0, "UP1")
+    await split.wait_complete(2000)
+    split.report()
+    problems += split.problems(expected=[0])
+    split.end_outstanding()
+    await finish(env, split, problems)
