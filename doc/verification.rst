@@ -998,6 +998,8 @@ test                                            drives and checks
                                                 UP1; a MOVE takes slot 3 to the other path between
                                                 the parts, and the first part follows the second
                                                 600 cycles later; both reach slot 0 in address order
+``reflected_split_across_move_cut_through``     the active/standby MOVE with cut-through on every
+                                                port and two parts of 256 bytes
 ``reflected_split_across_failback_active``      active/active with slot 0 on UP1 and slot 3 on UP0;
                                                 the first part goes up on UP1 while UP0 is down and
                                                 the second on UP0 after the failback; as above
@@ -1025,6 +1027,18 @@ test                                            drives and checks
                                                 write leaves only after the DL-down, and the answer
                                                 to the re-issue alone completes slot 0's read within
                                                 4,096 cycles of the second part's arrival
+``reflected_split_part_after_reissue``          the host keeps both parts of the read, the second from
+                                                UP1 after a MOVE; UP0 goes down and the walk re-issues
+                                                the read on UP1; the old second part comes back on
+                                                UP1 after the re-issue has reached slot 3 and is
+                                                stale, and slot 3's one-part answer to the re-issue,
+                                                behind it, alone completes the read
+``reflected_split_reissue_across_failback``     slot 3's one-part answer goes up on UP0 and is never
+                                                returned; UP0 goes down, the walk re-issues the read,
+                                                and slot 3 answers the re-issue in two parts, the first
+                                                up on UP1 and the second up on UP0 after the failback;
+                                                the second comes back first and both reach slot 0 in
+                                                address order
 ``reflected_split_host_completion_stale``       with UP0 down slot 0 reads host memory on UP1; after
                                                 UP0's return the host sends the second part on UP0,
                                                 followed by a write, and the first on UP1 600 cycles
@@ -1511,6 +1525,8 @@ switching and performance      ``main_path``, ``idle_latency``, ``upstream_busy`
                                ``reflected_split_earlier_part_lost``,
                                ``reflected_split_across_failover``,
                                ``reflected_split_wait_ended_by_failover``,
+                               ``reflected_split_part_after_reissue``,
+                               ``reflected_split_reissue_across_failback``,
                                ``reflected_split_host_completion_stale``
 credits and ordering           ``ordering_backpressure``, ``credits_zero_then_bursts``,
                                ``one_posted_credit``, ``credit_allowance``

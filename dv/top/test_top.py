@@ -96,7 +96,8 @@ LONG_ONLY_FURTHER = {
     "failover_returned_dies_in_copies_seed1", "failover_returned_dies_in_copies_seed2",
     "failover_returned_dies_in_copies_seed3",
     # the same wait as the active/standby move, on the other upstream ingress
-    "reflected_split_across_move_active",
+    # and with cut-through
+    "reflected_split_across_move_active", "reflected_split_across_move_cut_through",
 }
 # on Verilator the full build's simulator takes about 26 minutes of one core
 # to build, more than CI can spend on two cores, so there it is built and

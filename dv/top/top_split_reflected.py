@@ -3,7 +3,7 @@ import cocotb
 from model.config import ACS_CONTROL, ACS_CR, ACS_RR, VSEC
 from model.switch import PEER_WAIT_CYCLES
 from model.tlp import Tlp, bdf, make_completion, make_mem_read, make_mem_write
-from top.scenario import REFERENCE, bar_address, bring_up
+from top.scenario import CT_ALL, REFERENCE, bar_address, bring_up
 from top.top_failover import FO_BUSY, VSEC_FO_STS, kill
 from top.top_failover_corners import move
 
@@ -87,15 +87,18 @@ class SplitPeerRead:
     """One read of the completer slot's window under ACS P2P Request and
     Completion Redirect. The host turns the read and every part straight
     back down on the link it came up on, except the parts listed in `keep`,
-    which it holds until the test gives them back. The completer answers by
-    hand, and the requester's parts stop at its port. With `host` the read
-    goes to host memory instead, and the test sends the host's parts."""
+    which it holds until the test gives them back, and with `keep_others`
+    every other completion of the read, which it never gives back. The
+    completer answers by hand, and the requester's parts stop at its port.
+    With `host` the read goes to host memory instead, and the test sends
+    the host's parts."""
 
-    def __init__(self, env, sizes, keep=(), host=False):
+    def __init__(self, env, sizes, keep=(), host=False, keep_others=False):
         self.env = env
         self.sizes = list(sizes)
         self.total = sum(self.sizes)
         self.keep = set(keep)
+        self.keep_others = keep_others
         self.host = host
         self.requester = bdf(env.endpoints[REQUESTER_SLOT][0].pcie_id.bus, 0, FUNCTION)
         if host:
@@ -118,6 +121,7 @@ class SplitPeerRead:
         self.kept = {}
         self.at_completer = []
         self.at_host = []
+        self.others = []
         self.at_requester = []
         self.arrivals = Arrivals(env)
         for index, body in enumerate(self.bodies):
@@ -155,6 +159,9 @@ class SplitPeerRead:
             if index in self.keep:
                 self.kept[index] = (partner.name, body)
                 return True
+        elif is_completion(body) and self.keep_others:
+            self.others.append((partner.name, self.env.cycle))
+            return True
         return False
 
     def _at_completer(self, partner, body):
@@ -184,7 +191,8 @@ class SplitPeerRead:
                                 f"parts {', '.join(str(index + 1) for index in indexes)} at the host")
 
     def answer_again(self):
-        """The completer answers the newest copy of the read in one part."""
+        """The completer answers the newest copy of the read in one part, which
+        differs from every part of the first answer."""
         read = Tlp(self.at_completer[-1][1])
         offset = read.address - self.address
         size = read.request_byte_count()
@@ -292,12 +300,14 @@ async def reflected_split_completion_across_return(dut):
     await every_part_in_order(env, split, stale_before)
 
 
-async def across_move(dut, name, active_active, affinity):
+async def across_move(dut, name, active_active, affinity, part=PART_BYTES, cut_through=False):
     """The service processor moves slot 3 to the other path between the
     parts of slot 0's read."""
     env = await bring_up(dut, name, modules=[0, 1, 2, 3], active_active=active_active, affinity=affinity)
     await redirect_peers(env)
-    split = SplitPeerRead(env, [PART_BYTES, PART_BYTES], keep={0})
+    if cut_through:
+        await env.set_cut_through(CT_ALL)
+    split = SplitPeerRead(env, [part, part], keep={0})
     split.install()
     stale_before = await stale_count(env)
     first_path = env.model.bound_path(f"DS{COMPLETER_SLOT}")
@@ -333,6 +343,14 @@ async def reflected_split_across_move_active(dut):
     slot 3's first part goes up on UP1 and the host keeps it, and a MOVE
     takes slot 3 to UP0 for the second part, which comes back first."""
     await across_move(dut, "reflected_split_across_move_active", True, 1 << COMPLETER_SLOT)
+
+
+@cocotb.test(skip=REFERENCE)
+async def reflected_split_across_move_cut_through(dut):
+    """The active/standby MOVE with cut-through on every port and a read of
+    512 bytes in two parts of 256, so the waiting part is linked to no
+    egress before its lookup lets it go."""
+    await across_move(dut, "reflected_split_across_move_cut_through", False, 0, part=256, cut_through=True)
 
 
 @cocotb.test(skip=REFERENCE)
@@ -559,6 +577,76 @@ async def reflected_split_wait_ended_by_failover(dut):
     if stale != 1:
         problems.append(f"STALE_CNT rose by {stale}, expected 1")
     await finish(env, split, problems)
+
+
+@cocotb.test(skip=REFERENCE)
+async def reflected_split_part_after_reissue(dut):
+    """Active/standby on UP0 with both links up. The host keeps both parts of
+    slot 0's read, the first from UP0 and the second from UP1 after a MOVE.
+    UP0 goes down and the walk re-issues the read on UP1. Once the re-issue
+    has reached slot 3, the host turns the old second part down on UP1,
+    where it is stale, and slot 3's answer to the re-issue, in one part
+    behind it, alone completes the read."""
+    env = await bring_up(dut, "reflected_split_part_after_reissue", modules=[0, 1, 2, 3])
+    await redirect_peers(env)
+    split = SplitPeerRead(env, [PART_BYTES, PART_BYTES], keep={0, 1})
+    split.install()
+    stale_before = await stale_count(env)
+
+    await split.issue()
+    await split.send(0)
+    await move(env, COMPLETER_SLOT, 1)
+    await split.send(1)
+    await kill(env, "UP0")
+    await env.wait_for(lambda: len(split.at_completer) == 2, 3000, "the re-issued read at slot 3")
+    split.give_back(1)
+    await split.wait_arrived(1)
+    split.answer_again()
+    await split.wait_complete(PEER_WAIT_CYCLES + 2000)
+    split.report()
+    problems = []
+    counts = [tlp.byte_count for _, tlp in split.at_requester]
+    received = b"".join(tlp.payload for _, tlp in split.at_requester)
+    if counts != [READ_BYTES] or received != split.data:
+        problems.append(f"slot 0 received Byte Counts {counts} and {len(received)} bytes, expected the "
+                        f"re-issue's answer alone")
+    stale = await stale_count(env) - stale_before
+    if stale != 1:
+        problems.append(f"STALE_CNT rose by {stale}, expected 1")
+    await finish(env, split, problems)
+
+
+@cocotb.test(skip=REFERENCE)
+async def reflected_split_reissue_across_failback(dut):
+    """Active/standby on UP0 with both links up. Slot 3 answers slot 0's read
+    in one part on UP0, which the host never returns. UP0 goes down, the walk
+    re-issues the read on UP1, and slot 3 answers the re-issue in two parts:
+    the first up on UP1, which the host keeps, and the second up on UP0
+    after UP0's return and the failback, which comes straight back down.
+    The host turns the first part down on UP1 600 cycles later. The second
+    part waits for it, and slot 0 must receive both in address order."""
+    env = await bring_up(dut, "reflected_split_reissue_across_failback", modules=[0, 1, 2, 3])
+    await redirect_peers(env)
+    split = SplitPeerRead(env, [PART_BYTES, PART_BYTES], keep={0}, keep_others=True)
+    split.install()
+    stale_before = await stale_count(env)
+
+    await split.issue()
+    split.answer_again()
+    await env.wait_for(lambda: split.others, 2000, "the first answer at the host")
+    await kill(env, "UP0")
+    await env.wait_for(lambda: len(split.at_completer) == 2, 3000, "the re-issued read at slot 3")
+    await split.send(0)
+    await failback(env)
+    await split.send(1)
+    await split.wait_arrived(1)
+    await env.cycles(HOST_DELAY)
+    split.give_back(0)
+    problems = []
+    ports = [split.up[index][0] for index in (0, 1)]
+    if ports != ["UP1", "UP0"]:
+        problems.append(f"the parts of the re-issue's answer went up on {ports}")
+    await every_part_in_order(env, split, stale_before, problems)
 
 
 @cocotb.test(skip=REFERENCE)
