@@ -216,7 +216,11 @@ one Transaction ID per host link   a non-posted request that reaches the
                                    there is an error. A request stays
                                    outstanding until the host's last
                                    completion for it, and a link's requests
-                                   are forgotten at its DL-down
+                                   are forgotten at its DL-down. A request
+                                   that the host turned back down to a peer
+                                   also ends with the peer's last
+                                   completion sent from slot to slot
+                                   without P2P Completion Redirect
 =================================  =========================================
 
 ``HostOrder`` checks the host's view of posted order over the trace of a run,

@@ -67,6 +67,8 @@ class Invariants:
             self._credit(cycle, port, self.partner_credit[port], tlp, "partner")
             if tlp.is_completion and port.startswith("UP"):
                 self._host_completion(port, tlp)
+            elif tlp.cls == CLS_NP and port.startswith("UP"):
+                self._host_reflects(port, tlp)
             self._request_in(cycle, port, tlp)
             self._arrive(port, tlp)
             return
@@ -78,6 +80,8 @@ class Invariants:
         self._credit(cycle, port, self.switch_credit[port], tlp, "switch")
         if tlp.is_completion:
             self._completion_out(cycle, port, tlp)
+            if not port.startswith("UP") and not self._source(tlp).startswith("UP"):
+                self._peer_completion(tlp)
         elif tlp.cls == CLS_NP and port.startswith("UP"):
             self._host_request(cycle, port, tlp)
         self._leave(cycle, port, tlp)
@@ -128,23 +132,50 @@ class Invariants:
         if earlier is not None:
             self.error(cycle, port, f"{tlp.describe()} reached the host while the same Transaction ID, "
                                     f"sent in cycle {earlier[0]}, was outstanding on this link")
-        outstanding[tlp.key] = [cycle, tlp.request_byte_count() if tlp.is_mem_read else 0]
+        outstanding[tlp.key] = [cycle, tlp.request_byte_count() if tlp.is_mem_read else 0, False]
 
     def _host_completion(self, port, tlp):
         # the host may answer on the other link, so the answer ends the
         # request wherever it is outstanding, its own link first
-        other = "UP1" if port == "UP0" else "UP0"
-        for link in (port, other):
+        for link in (port, self._other(port)):
+            if self._answer(link, tlp):
+                return
+
+    def _host_reflects(self, port, tlp):
+        for link in (port, self._other(port)):
             state = self.host_ids.get(link, {}).get(tlp.key)
-            if state is None:
-                continue
-            if tlp.status == CPL_SC and tlp.has_data and state[1]:
-                carried = 4 * tlp.length_dw - (tlp.lower_address & 3)
-                if tlp.byte_count > carried:
-                    state[1] -= carried
-                    return
-            del self.host_ids[link][tlp.key]
-            return
+            if state is not None:
+                state[2] = True
+                return
+
+    def _peer_completion(self, tlp):
+        # without P2P Completion Redirect the completer's answer to a request
+        # that the host turned back goes from slot to slot, and ends the
+        # request at the host without passing it
+        for link in ("UP0", "UP1"):
+            state = self.host_ids.get(link, {}).get(tlp.key)
+            if state is not None and state[2] and self._answer(link, tlp):
+                return
+
+    def _answer(self, link, tlp):
+        state = self.host_ids.get(link, {}).get(tlp.key)
+        if state is None:
+            return False
+        if tlp.status == CPL_SC and tlp.has_data and state[1]:
+            carried = 4 * tlp.length_dw - (tlp.lower_address & 3)
+            if tlp.byte_count > carried:
+                state[1] -= carried
+                return True
+        del self.host_ids[link][tlp.key]
+        return True
+
+    @staticmethod
+    def _other(port):
+        return "UP1" if port == "UP0" else "UP0"
+
+    def _source(self, tlp):
+        waiting = self.received.get(tlp.raw)
+        return waiting[0][1] if waiting else ""
 
     # posted order within a flow
 

@@ -139,3 +139,39 @@ def test_host_order_every_write_and_completion_delivered():
     answer = make_completion(read, slot_id(0), payload=bytes(16))
     missing = host_view([(1, "tlp", "DS0", "rx", answer, None), (2, "tlp", "DS1", "tx", answer, 0)])
     assert len(missing) == 1 and "never reached the host" in missing[0]
+
+
+def test_transaction_id_freed_by_a_peer_completion_past_the_host():
+    read = make_mem_read(slot_window(1), 32, slot_id(0), 6)
+    first, second = (make_completion(read, slot_id(1), payload=bytes(64), byte_count=count) for count in (128, 64))
+
+    def reflected(parts):
+        check = Invariants()
+        check.tlp(1, "UP0", "tx", read.raw, seq=0)
+        check.tlp(2, "UP0", "rx", read.raw)
+        check.tlp(3, "DS1", "tx", read.raw, seq=0)
+        for index, part in enumerate(parts):
+            check.tlp(4 + index, "DS1", "rx", part.raw)
+            check.tlp(4 + index, "DS0", "tx", part.raw, seq=index)
+        check.tlp(9, "UP0", "tx", read.raw, seq=1)
+        return check.errors
+
+    assert reflected([first, second]) == []
+    assert any("outstanding on this link" in error for error in reflected([first]))
+    kept = Invariants()
+    kept.tlp(1, "UP0", "tx", read.raw, seq=0)
+    kept.tlp(2, "DS1", "rx", first.raw)
+    kept.tlp(3, "DS0", "tx", first.raw, seq=0)
+    kept.tlp(4, "DS1", "rx", second.raw)
+    kept.tlp(5, "DS0", "tx", second.raw, seq=1)
+    kept.tlp(6, "UP0", "tx", read.raw, seq=1)
+    assert any("outstanding on this link" in error for error in kept.errors)
+    redirected = Invariants()
+    redirected.tlp(1, "UP0", "tx", read.raw, seq=0)
+    redirected.tlp(2, "UP0", "rx", read.raw)
+    redirected.tlp(3, "DS1", "rx", first.raw)
+    redirected.tlp(4, "UP0", "tx", first.raw, seq=1)
+    redirected.tlp(5, "UP0", "rx", first.raw)
+    redirected.tlp(6, "DS0", "tx", first.raw, seq=0)
+    redirected.tlp(7, "UP0", "tx", read.raw, seq=2)
+    assert any("outstanding on this link" in error for error in redirected.errors)
