@@ -176,13 +176,19 @@ and a change of a slot's affinity bit ends that slot's.
 A completion that the host turns back from a peer below the switch (its
 Completer ID bus lies in the upstream bridge's secondary to subordinate range)
 waits at the upstream lookup when it has Successful Completion status and its
-read's live entry expects more bytes than its Byte Count. The completions
-behind it on that port are looked up only after it. It passes once parts
-received on the other upstream port have brought the entry's count down to
-its Byte Count, and leaves after them. It is stale once a walk re-issues or
-writes off its read, once the entry is answered or quarantined, or once it has
-waited 4,096 cycles. Within 256 cycles of the bound it may pass or be dropped,
-and a completion from behind it that leaves there shows that it was dropped.
+read's live entry expects more bytes than its Byte Count, also when a walk
+has re-issued the read. Up to ``PEER_PARK_SLOTS`` such parts per upstream
+port are set aside, and the completions behind them are looked up at once. A
+part beyond them waits at the lookup, and the completions behind it on that
+port are looked up only after it has passed or been set aside once a slot
+came free. A waiting part passes once parts received on the other upstream
+port have brought the entry's count down to its Byte Count, and leaves after
+them. It is stale once its read is written off, once the entry is answered or
+quarantined, or once it has waited 4,096 cycles, counted from its first wait
+at the lookup or from its setting aside. Within 256 cycles of the bound it may
+pass or be dropped, and a completion from behind it that leaves there shows
+that it was dropped. A drain timeout of a dead upstream port discards the
+parts that wait in its ingress.
 The trace event ``completion_timeout`` records a read that its requester ended
 with its own Completion Timeout, which is then owed nothing.
 
@@ -1016,21 +1022,26 @@ test                                            drives and checks
                                                 behind it; STALE_CNT, read every few cycles around
                                                 the bound, counts the part no later than 4,396
                                                 cycles after it arrived and in no read started
-                                                before 4,064; the write leaves 4,096 to 4,396
-                                                cycles after the part arrived, and slot 0's read
-                                                stays outstanding until its Completion Timeout
+                                                before 4,064; the write passes a part that is set
+                                                aside within 200 cycles, and otherwise leaves 4,096
+                                                to 4,396 cycles after the part arrived; slot 0's
+                                                read stays outstanding until its Completion Timeout
 ``reflected_split_across_failover``             active/active with slot 0 on UP1 and slot 3 on UP0;
                                                 the host keeps the first part, UP0 goes down, and
                                                 the second part comes back on UP1 followed by the
-                                                first and a host write; the second is dropped at
-                                                the bound as above, the first then reaches slot 0,
-                                                and the read stays outstanding
+                                                first and a host write; the second is set aside,
+                                                the first passes it, and both reach slot 0 in
+                                                address order within 2,048 cycles of the second
+                                                part's arrival, with STALE_CNT unchanged
 ``reflected_split_wait_ended_by_failover``      the second part waits on UP1 with a write behind it
                                                 as in the lost part case, and UP0's DL-down makes
-                                                the walk re-issue the read, which ends the wait; the
-                                                write leaves only after the DL-down, and the answer
-                                                to the re-issue alone completes slot 0's read within
-                                                4,096 cycles of the second part's arrival
+                                                the walk re-issue the read, which leaves the part
+                                                waiting; the host turns the re-issue down on UP1
+                                                behind the part, and the answer to the re-issue
+                                                alone completes slot 0's read, after which the part
+                                                is stale; the write and the re-issue pass a part
+                                                that is set aside at once, and otherwise leave
+                                                4,096 to 4,396 cycles after the part arrived
 ``reflected_split_part_after_reissue``          the host keeps both parts of the read, the second from
                                                 UP1 after a MOVE; UP0 goes down and the walk re-issues
                                                 the read on UP1; the old second part comes back on
@@ -1049,6 +1060,27 @@ test                                            drives and checks
                                                 later; the second is stale at once, the write
                                                 leaves within 200 cycles, and the read stays
                                                 outstanding
+``reflected_split_park_full``                   a 384-byte read answered in six parts, the first up
+                                                on UP0 and kept by the host, the other five up on
+                                                UP1 after a MOVE; the host turns them down on UP1
+                                                with a write to slot 1 behind the fourth and another
+                                                behind the fifth; the first write passes the four
+                                                parts set aside, the fifth part stops UP1's ingress
+                                                and the second write leaves only after the host has
+                                                turned the first part down on UP0, and all six parts
+                                                reach slot 0 in address order
+``reflected_split_park_passing``                the second part is set aside on UP1, and a host
+                                                write to slot 1 and a host read of slot 2 behind it
+                                                reach their slots within 200 cycles of its arrival;
+                                                the first part follows on UP0 600 cycles later and
+                                                both reach slot 0 in address order
+``reflected_split_park_dl_down``                active/active with slot 0 on UP1 and slot 3 on UP0;
+                                                the host keeps the first part for good, and the
+                                                second and third wait on UP1 after a MOVE; UP1 goes
+                                                down, FO_STS bits 15:8 count the drain timeout that
+                                                the waiting parts cause, the walk re-issues the read
+                                                on UP0 for 192 bytes, and slot 3's one-part answer
+                                                alone completes it; STALE_CNT does not move
 ``failover_late_answers_beside_reissues``       60 reads of the slots outstanding on UP0 at DL-down;
                                                 the host answers them on UP1 and answers each re-issue
                                                 one to eight cycles after it arrives; one completion
@@ -1468,7 +1500,7 @@ Tests in CI
 The test stage of that run held about 250 minutes of worker time: 16 and 26
 minutes for the two switch builds, 36 for the unit tests, 10 for the
 harness and reference switch runs and 164 for the top-level tests. To bring
-it to about 120, CI runs 90 top-level tests and the ten failover case files
+it to about 120, CI runs 93 top-level tests and the ten failover case files
 on the four-slot build. On the team simulator it also runs ``main_path``,
 ``failover_acceptance_seed1``, ``slot_error_message_ahead_of_posted`` and
 ``failover_reads_moved_twice_up0_returns`` on the full build. The four-slot
@@ -1531,7 +1563,10 @@ switching and performance      ``main_path``, ``idle_latency``, ``upstream_busy`
                                ``reflected_split_wait_ended_by_failover``,
                                ``reflected_split_part_after_reissue``,
                                ``reflected_split_reissue_across_failback``,
-                               ``reflected_split_host_completion_stale``
+                               ``reflected_split_host_completion_stale``,
+                               ``reflected_split_park_full``,
+                               ``reflected_split_park_passing``,
+                               ``reflected_split_park_dl_down``
 credits and ordering           ``ordering_backpressure``, ``credits_zero_then_bursts``,
                                ``one_posted_credit``, ``credit_allowance``
 configuration and resets       ``config_register_map``, ``core_reset_mid_traffic``,

@@ -44,6 +44,9 @@ REISSUE_WITHDRAW_CYCLES = 32
 # be dropped
 PEER_WAIT_CYCLES = 4096
 PEER_WAIT_SLACK = 256
+# later parts that an upstream ingress sets aside while the TLPs behind them
+# go on; a later part beyond them waits at the lookup and stops the ingress
+PEER_PARK_SLOTS = 0
 IN_FLIGHT_AT_HOT_RESET = "in flight at a hot reset"
 
 
@@ -316,6 +319,7 @@ class SwitchModel:
         self.dead_paths = set()
         self.down_at = {}
         self.peer_waits = {port: [] for port in UP_PORTS}
+        self.peer_parked = {port: [] for port in UP_PORTS}
 
     # binding of upstream sources
 
@@ -392,7 +396,7 @@ class SwitchModel:
         kind = item["ev"]
         cycle = item.get("cycle", self.cycle)
         self.cycle = max(self.cycle, cycle)
-        waits = self.peer_waits["UP0"] or self.peer_waits["UP1"]
+        waits = self._peer_holding()
         if waits:
             self._peer_wait_timeouts(cycle)
         if kind == "tlp":
@@ -443,7 +447,7 @@ class SwitchModel:
             pass
         else:
             self.violation(cycle, "-", f"unknown trace event {kind}")
-        if waits or self.peer_waits["UP0"] or self.peer_waits["UP1"]:
+        if waits or self._peer_holding():
             self._settle_peer_waits(cycle)
 
     def configure(self, cycle, fields):
@@ -866,6 +870,12 @@ class SwitchModel:
         if slot is None:
             queue = self.peer_waits[port]
             waits = not queue and self._peer_must_wait(tlp, cycle)
+            if waits and len(self.peer_parked[port]) < PEER_PARK_SLOTS:
+                record = self._new_record(port, target, tlp, tlp, cycle, state="waiting")
+                self.peer_parked[port].append(PeerWait(record, cycle))
+                self.counts["peer_wait"] += 1
+                self.counts["peer_parked"] += 1
+                return [record]
             if queue or waits:
                 # the lookup stops the ingress, so completions behind the
                 # waiting part are looked up only once it has passed or gone
@@ -887,11 +897,15 @@ class SwitchModel:
 
     # later parts of redirected peer reads at the upstream lookups
 
+    def _peer_holding(self):
+        return any(self.peer_waits[port] or self.peer_parked[port] for port in UP_PORTS)
+
     def _peer_entry(self, tlp, cycle):
         """The live upstream entry a part of a redirected peer read may wait
-        on: tracked, not re-issued or written off by a walk, not quarantined."""
+        on: tracked, re-issued or not, and neither written off nor
+        quarantined."""
         entry = self._entry("UP", tlp.key, cycle)
-        if entry is None or entry.quarantined or entry.written_off or self.reissues.get(tlp.key) is entry:
+        if entry is None or entry.quarantined or entry.written_off:
             return None
         return entry
 
@@ -908,6 +922,10 @@ class SwitchModel:
         it once its read can no longer take it, and look up the completions
         behind it in their ingress order."""
         for port in UP_PORTS:
+            parked = self.peer_parked[port]
+            for held in list(parked):
+                if not self._peer_still_waits(held, cycle):
+                    parked.remove(held)
             queue = self.peer_waits[port]
             while queue:
                 held = queue[0]
@@ -917,21 +935,37 @@ class SwitchModel:
                     if self._peer_must_wait(tlp, cycle):
                         held.since = cycle
                         self.counts["peer_wait"] += 1
-                        break
+                    else:
+                        queue.pop(0)
+                        self._peer_lookup(port, cycle, record, "pending")
+                        continue
+                elif not self._peer_still_waits(held, cycle):
                     queue.pop(0)
-                    self._peer_lookup(port, cycle, record, "pending")
                     continue
-                entry = self._peer_entry(tlp, cycle)
-                if entry is not None and entry.remaining > tlp.byte_count:
+                if len(parked) >= PEER_PARK_SLOTS:
                     break
+                # a slot came free, so the part at the lookup is set aside and
+                # its bound counts from then
                 queue.pop(0)
-                if entry is None or entry.remaining != tlp.byte_count:
-                    self._peer_stale(cycle, record, "stale: its read was re-issued, written off or "
-                                                    "answered while it waited")
-                    continue
-                late = cycle - held.since > PEER_WAIT_CYCLES - PEER_WAIT_SLACK
-                self.counts["peer_wait_passed"] += 1
-                self._peer_lookup(port, cycle, record, "optional" if late else "pending")
+                parked.append(PeerWait(record, cycle))
+                self.counts["peer_parked"] += 1
+
+    def _peer_still_waits(self, held, cycle):
+        """Whether a waiting part still waits; a part that no longer does
+        passes its lookup or is dropped."""
+        record = held.record
+        tlp = record.out
+        entry = self._peer_entry(tlp, cycle)
+        if entry is not None and entry.remaining > tlp.byte_count:
+            return True
+        if entry is None or entry.remaining != tlp.byte_count:
+            self._peer_stale(cycle, record, "stale: its read was written off, quarantined or answered "
+                                            "while it waited")
+            return False
+        late = cycle - held.since > PEER_WAIT_CYCLES - PEER_WAIT_SLACK
+        self.counts["peer_wait_passed"] += 1
+        self._peer_lookup(held.record.ingress, cycle, record, "optional" if late else "pending")
+        return False
 
     def _peer_lookup(self, port, cycle, record, state):
         result = self._lookup("UP", cycle, record.out, port)
@@ -952,10 +986,22 @@ class SwitchModel:
         shows that the part ahead of it was dropped."""
         for port in UP_PORTS:
             queue = self.peer_waits[port]
-            if not queue or queue[0].record is record or queue[0].since is None:
+            if not queue or queue[0].record is record or not any(held.record is record for held in queue):
                 continue
-            if any(held.record is record for held in queue) and cycle - queue[0].since >= (
-                    PEER_WAIT_CYCLES - PEER_WAIT_SLACK):
+            parked = self.peer_parked[port]
+            near = [held for held in parked if cycle - held.since >= PEER_WAIT_CYCLES - PEER_WAIT_SLACK]
+            if near and len(parked) >= PEER_PARK_SLOTS:
+                # a parked part dropped at its bound freed a slot for the part
+                # at the lookup
+                parked.remove(near[0])
+                self.counts["peer_wait_timeout"] += 1
+                self._peer_stale(cycle, near[0].record, f"stale after waiting {PEER_WAIT_CYCLES} cycles "
+                                                        "for the earlier parts of its read")
+                self._settle_peer_waits(cycle)
+                return record.state != "waiting"
+            if queue[0].since is None:
+                continue
+            if cycle - queue[0].since >= PEER_WAIT_CYCLES - PEER_WAIT_SLACK:
                 held = queue.pop(0)
                 self.counts["peer_wait_timeout"] += 1
                 self._peer_stale(cycle, held.record, f"stale after waiting {PEER_WAIT_CYCLES} cycles "
@@ -966,6 +1012,18 @@ class SwitchModel:
 
     def _peer_wait_timeouts(self, cycle, final=False):
         for port in UP_PORTS:
+            parked = self.peer_parked[port]
+            for held in list(parked):
+                waited = cycle - held.since
+                if waited > PEER_WAIT_CYCLES + PEER_WAIT_SLACK or final and waited >= PEER_WAIT_CYCLES:
+                    parked.remove(held)
+                    self.counts["peer_wait_timeout"] += 1
+                    self._peer_stale(cycle, held.record, f"stale after waiting {PEER_WAIT_CYCLES} cycles "
+                                                         "for the earlier parts of its read")
+                elif final:
+                    self.violation(cycle, port, f"{held.record.out.describe()} still set aside for the earlier "
+                                                f"parts of its read after {waited} cycles")
+                    parked.remove(held)
             queue = self.peer_waits[port]
             if not queue or queue[0].since is None:
                 continue
@@ -1199,7 +1257,7 @@ class SwitchModel:
         if waiting:
             record = waiting[0]
             self.violation(cycle, port, f"{tlp.describe()} left while it waited at the upstream lookup")
-            for queue in self.peer_waits.values():
+            for queue in list(self.peer_waits.values()) + list(self.peer_parked.values()):
                 queue[:] = [held for held in queue if held.record is not record]
             self._sent(port, cycle, record)
             return record
@@ -1463,6 +1521,13 @@ class SwitchModel:
                 if record.ledger is not None and not record.out.is_completion:
                     record.ledger.done = True
                     record.ledger.forgiven = True
+        if port in UP_PORTS:
+            for queue in (self.peer_parked[port], self.peer_waits[port]):
+                for held in queue:
+                    if down is not None and held.record.cycle <= down:
+                        self._retire(held.record, "optional")
+                        held.record.note = "waiting in the dead ingress when its drain timed out"
+                queue[:] = [held for held in queue if held.record.state == "waiting"]
         self.counts["drain_timeout"] += 1
 
     def _walk_pending(self):
@@ -1771,7 +1836,7 @@ class SwitchModel:
     def finish(self, cycle, quiescent=True):
         if not quiescent:
             return
-        while self.peer_waits["UP0"] or self.peer_waits["UP1"]:
+        while self._peer_holding():
             self._peer_wait_timeouts(cycle, final=True)
             self._settle_peer_waits(cycle)
         for record in self.records.values():

@@ -9,6 +9,7 @@ from model.tlp import (ATTR_IDO, ATTR_RO, CPL_CA, CPL_SC, CPL_UR, MRT_TO_RC, TYP
                        bdf, convert_type1, make_atomic, make_cfg, make_completion, make_mem_read,
                        make_mem_write, make_message)
 from model.trace import TraceWriter, read_trace, run_trace
+from model import switch
 
 
 def host_write(slot, offset=0, size=64, fill=1):
@@ -448,6 +449,16 @@ def split_peer_read(builder, parts=2):
     return read, answer(read, parts=parts, completer=slot_id(1))
 
 
+def parts_up_both_ports(builder, first, second):
+    """DS1 sends the first part up on UP0, which the host keeps, and the
+    second on UP1 after a move."""
+    builder.rx("DS1", first)
+    builder.ack("UP0", builder.tx("UP0", first))
+    builder.add({"ev": "bind", "source": "DS1", "path": 1})
+    builder.rx("DS1", second)
+    builder.tx("UP1", second)
+
+
 def test_later_peer_part_waits_for_the_earlier_part():
     builder = Builder().standard(acs=ACS_RR | ACS_CR)
     read, (first, second) = split_peer_read(builder)
@@ -527,13 +538,100 @@ def test_host_part_of_the_same_shape_is_stale_at_once():
     assert model.counts["stale"] == 1 and model.counts["peer_wait"] == 0
 
 
-def test_walk_ends_the_wait_of_a_peer_part():
+def test_walk_leaves_a_peer_part_waiting():
+    """The walk re-issues the read on UP1, and the part still waits there;
+    the re-issue's answer, behind it, is looked up once the bound has
+    dropped the part and alone completes the read."""
+    builder = Builder().standard(acs=ACS_RR | ACS_CR)
+    read, (first, second) = split_peer_read(builder)
+    parts_up_both_ports(builder, first, second)
+    builder.rx("UP1", second)
+    builder.link("UP0", False)
+    builder.tx("UP1", read)
+    model = builder.run(end=False)
+    assert model.counts["stale"] == 0 and model.peer_waits["UP1"]
+    builder.rx("UP1", read)
+    builder.tx("DS1", read)
+    (whole,) = answer(read, completer=slot_id(1))
+    builder.rx("DS1", whole)
+    builder.tx("UP1", whole)
+    builder.rx("UP1", whole)
+    builder.tx("DS0", whole, cycle=builder.cycle + 4200)
+    model = builder.run()
+    assert model.violations == []
+    assert model.counts["peer_wait_timeout"] == 1 and model.counts["stale"] == 1
+
+
+def test_parked_peer_part_lets_the_reissue_answer_pass(monkeypatch):
+    monkeypatch.setattr(switch, "PEER_PARK_SLOTS", 4)
+    builder = Builder().standard(acs=ACS_RR | ACS_CR)
+    read, (first, second) = split_peer_read(builder)
+    parts_up_both_ports(builder, first, second)
+    builder.rx("UP1", second)
+    builder.link("UP0", False)
+    builder.tx("UP1", read)
+    builder.rx("UP1", read)
+    builder.tx("DS1", read)
+    (whole,) = answer(read, completer=slot_id(1))
+    builder.rx("DS1", whole)
+    builder.tx("UP1", whole)
+    builder.rx("UP1", whole)
+    builder.tx("DS0", whole)
+    model = builder.run()
+    assert model.violations == []
+    assert model.counts["peer_parked"] == 1 and model.counts["stale"] == 1
+    assert model.counts["peer_wait_timeout"] == 0
+
+
+def test_fifth_later_peer_part_stops_the_ingress(monkeypatch):
+    """Four later parts are set aside on UP1 and the fifth waits at the
+    lookup with a host completion behind it; all follow the first part in
+    address order."""
+    monkeypatch.setattr(switch, "PEER_PARK_SLOTS", 4)
+    builder = Builder().standard(acs=ACS_RR | ACS_CR)
+    read = make_mem_read(slot_window(1), 96, slot_id(0), 9)
+    builder.rx("DS0", read)
+    builder.tx("UP0", read)
+    builder.rx("UP0", read)
+    builder.tx("DS1", read)
+    parts = answer(read, parts=6, completer=slot_id(1))
+    host = slot_read(2, 4)
+    builder.rx("DS2", host)
+    builder.tx("UP0", host)
+    (behind,) = answer(host)
+    for part in parts[1:]:
+        builder.rx("UP1", part)
+    builder.rx("UP1", behind)
+    early = builder.run(end=False)
+    assert len(early.peer_parked["UP1"]) == 4 and len(early.peer_waits["UP1"]) == 2
+    builder.rx("UP0", parts[0])
+    for part in parts + [behind]:
+        builder.tx("DS2" if part is behind else "DS0", part)
+    model = builder.run()
+    assert model.violations == []
+    assert model.counts["peer_parked"] == 4 and model.counts["peer_wait_passed"] == 5
+
+
+def test_parked_peer_part_leaving_first_is_caught(monkeypatch):
+    monkeypatch.setattr(switch, "PEER_PARK_SLOTS", 4)
     builder = Builder().standard(acs=ACS_RR | ACS_CR)
     read, (first, second) = split_peer_read(builder)
     builder.rx("UP1", second)
-    builder.link("UP0", False)
+    builder.tx("DS0", second)
+    builder.rx("UP0", first)
+    builder.tx("DS0", first)
+    assert messages(builder.run(), "left while it waited")
+
+
+def test_drain_timeout_discards_parked_peer_parts(monkeypatch):
+    monkeypatch.setattr(switch, "PEER_PARK_SLOTS", 4)
+    builder = Builder().standard(acs=ACS_RR | ACS_CR)
+    read, (first, second) = split_peer_read(builder)
+    builder.rx("UP1", second)
+    builder.link("UP1", False)
+    builder.add({"ev": "drain_timeout", "port": "UP1"}, cycle=builder.cycle + 300)
     model = builder.run(end=False)
-    assert model.counts["stale"] == 1 and not model.peer_waits["UP1"]
+    assert not model.peer_parked["UP1"] and model.counts["stale"] == 0
 
 
 def test_exactly_one_completion_per_request():

@@ -1,11 +1,12 @@
 import cocotb
 
 from model.config import ACS_CONTROL, ACS_CR, ACS_RR, VSEC
-from model.switch import PEER_WAIT_CYCLES
+from model.switch import PEER_PARK_SLOTS, PEER_WAIT_CYCLES
 from model.tlp import Tlp, bdf, make_completion, make_mem_read, make_mem_write
 from top.scenario import CT_ALL, REFERENCE, bar_address, bring_up
 from top.top_failover import FO_BUSY, VSEC_FO_STS, kill
 from top.top_failover_corners import move
+from top.top_failover_deaths import drain_timeouts
 
 VSEC_STALE_CNT = VSEC + 0x118
 REQUESTER_SLOT = 0
@@ -411,23 +412,24 @@ class WriteBehind:
     """A host write to slot 1 sent on one upstream link behind a part, to
     see when that port's ingress moves again."""
 
-    def __init__(self, env, split, port):
+    def __init__(self, env, split, port, name="write out"):
         self.env = env
         self.port = port
         address = bar_address(env, WRITE_SLOT) + 0x800
         self.body = make_mem_write(address, env.rng.randbytes(64), 0).raw
-        split.arrivals.watch("write out", self.body, (f"DS{WRITE_SLOT}",), direction="tx")
+        split.arrivals.watch(name, self.body, (f"DS{WRITE_SLOT}",), direction="tx")
 
     def send(self):
         self.env.partners[self.port].send(self.body)
 
 
 async def dropped_after_bound(env, split, index, stale_before, problems):
-    """Part `index` waited at the lookup and was dropped after the bound.
-    STALE_CNT is read from shortly before the bound until it counts the
-    part, and a read that starts after the drop sees it, so the start of
-    the last read without it bounds the drop from below. The write behind
-    the part leaves no earlier, and soon after."""
+    """Part `index` waited, set aside or at the lookup, and was dropped after
+    the bound. STALE_CNT is read from shortly before the bound until it
+    counts the part, and a read that starts after the drop sees it, so the
+    start of the last read without it bounds the drop from below. The write
+    behind a part at the lookup leaves no earlier, and soon after, and the
+    write behind a part set aside passes it at once."""
     arrived = split.arrived(index)
     seen = split.arrivals.seen
     await env.cycles(arrived + PEER_WAIT_CYCLES - POLL_LEAD - env.cycle)
@@ -447,7 +449,10 @@ async def dropped_after_bound(env, split, index, stale_before, problems):
         problems.append(f"STALE_CNT counted part {index + 1} only {counted - arrived} cycles after it arrived")
     await env.wait_for(lambda: "write out" in seen, 2000, "the write behind the part at slot 1")
     waited = seen["write out"] - arrived
-    if not PEER_WAIT_CYCLES <= waited <= PEER_WAIT_CYCLES + BOUND_SLACK:
+    if PEER_PARK_SLOTS and waited > PROMPT_DROP:
+        problems.append(f"the write behind the set-aside part {index + 1} left slot 1's port {waited} cycles "
+                        f"after the part arrived, expected at most {PROMPT_DROP}")
+    elif not PEER_PARK_SLOTS and not PEER_WAIT_CYCLES <= waited <= PEER_WAIT_CYCLES + BOUND_SLACK:
         problems.append(f"the write behind part {index + 1} left slot 1's port {waited} cycles after the part "
                         f"arrived, expected {PEER_WAIT_CYCLES} to {PEER_WAIT_CYCLES + BOUND_SLACK}")
     env.dut._log.info(f"{env.name}: part {index + 1} arrived at cycle {arrived}; STALE_CNT unchanged in a read "
@@ -461,10 +466,10 @@ async def reflected_split_earlier_part_lost(dut):
     """Active/standby on UP0 with both links up. Slot 3 sends the first part
     of slot 0's read on UP0 and the host never returns it. After a MOVE to
     UP1 the second part comes back down on UP1, followed by a host write to
-    slot 1. The part waits at the lookup, stopping UP1's ingress, and is
-    dropped as stale once it has waited 4,096 cycles. The write then
-    leaves, and slot 0's read stays outstanding until its own Completion
-    Timeout."""
+    slot 1. The part waits and is dropped as stale once it has waited 4,096
+    cycles. The write passes a part that is set aside and otherwise leaves
+    after the drop, and slot 0's read stays outstanding until its own
+    Completion Timeout."""
     env = await bring_up(dut, "reflected_split_earlier_part_lost", modules=[0, 1, 2, 3])
     await redirect_peers(env)
     split = SplitPeerRead(env, [PART_BYTES, PART_BYTES], keep={0})
@@ -495,9 +500,9 @@ async def reflected_split_across_failover(dut):
     part goes up on UP0 and the host keeps it. UP0 goes down, slot 3 moves
     to UP1, and the second part goes up there and comes straight back down.
     The host then turns the first part down on UP1, the only live link, so
-    it arrives behind the waiting second part. The second part is dropped
-    as stale after 4,096 cycles, the first then reaches slot 0, and the
-    read stays outstanding until slot 0's Completion Timeout."""
+    it arrives behind the waiting second part, followed by a host write to
+    slot 1. The second part is set aside, the first passes it, and slot 0
+    receives both in address order, well before the wait bound."""
     env = await bring_up(dut, "reflected_split_across_failover", modules=[0, 1, 2, 3],
                          active_active=True, affinity=1 << REQUESTER_SLOT)
     await redirect_peers(env)
@@ -516,27 +521,28 @@ async def reflected_split_across_failover(dut):
     split.give_back(0, "UP1")
     write.send()
     await split.wait_arrived(0, 1)
+    await split.wait_complete(PEER_WAIT_CYCLES // 2)
     problems = []
-    await dropped_after_bound(env, split, 1, stale_before, problems)
-    await env.cycles(500)
-    split.report()
-    problems += split.problems(expected=[0])
-    stale = await stale_count(env) - stale_before
-    if stale != 1:
-        problems.append(f"STALE_CNT rose by {stale}, expected 1")
-    split.end_outstanding()
-    await finish(env, split, problems)
+    complete = split.at_requester[-1][0] - split.arrived(1) if split.at_requester else None
+    if complete is None or complete >= PEER_WAIT_CYCLES // 2:
+        problems.append(f"the last part reached slot 0 {complete} cycles after the second part arrived")
+    seen = split.arrivals.seen
+    if "write out" not in seen:
+        problems.append("the write behind the parts did not leave")
+    await every_part_in_order(env, split, stale_before, problems)
 
 
 @cocotb.test(skip=REFERENCE)
 async def reflected_split_wait_ended_by_failover(dut):
     """Active/standby on UP0 with both links up. Slot 3 sends the first part
     of slot 0's read on UP0 and the host keeps it. After a MOVE to UP1 the
-    second part comes back down on UP1 and waits. UP0 then goes down, and
-    the failover walk re-issues the read on UP1, which ends the wait: the
-    second part is stale. A host write to slot 1 behind the part leaves
-    only then. The host turns the re-issue down to slot 3, and its answer
-    alone completes slot 0's read, well before the wait bound."""
+    second part comes back down on UP1 and waits, with a host write to slot
+    1 behind it. UP0 then goes down, and the failover walk re-issues the
+    read on UP1, which leaves the part waiting. The host turns the re-issue
+    down UP1 behind the part, and slot 3's answer to it alone completes
+    slot 0's read, after which the part is stale. Where the part is set
+    aside, the write and the re-issue pass it at once. Otherwise they wait
+    behind it until the bound drops it."""
     env = await bring_up(dut, "reflected_split_wait_ended_by_failover", modules=[0, 1, 2, 3])
     await redirect_peers(env)
     split = SplitPeerRead(env, [PART_BYTES, PART_BYTES], keep={0})
@@ -553,26 +559,38 @@ async def reflected_split_wait_ended_by_failover(dut):
     await split.wait_arrived(1)
     await env.cycles(HOST_DELAY)
     problems = []
-    if split.at_requester or "write out" in split.arrivals.seen:
-        problems.append("the second part or the write behind it left before the walk")
+    seen = split.arrivals.seen
+    arrived = split.arrived(1)
+    if split.at_requester:
+        problems.append("the second part left before its read was answered")
+    if PEER_PARK_SLOTS and "write out" not in seen:
+        problems.append(f"the write behind the set-aside part had not left {env.cycle - arrived} cycles later")
+    if not PEER_PARK_SLOTS and "write out" in seen:
+        problems.append("the write behind the waiting part left before the walk")
     await kill(env, "UP0")
-    killed = env.cycle
-    await env.wait_for(lambda: len(split.at_completer) == 2, 3000, "the re-issued read at slot 3")
+    bound = 0 if PEER_PARK_SLOTS else PEER_WAIT_CYCLES
+    await env.wait_for(lambda: len(split.at_completer) == 2, bound + BOUND_SLACK + 2000,
+                       "the re-issued read at slot 3")
+    reached = env.cycle - arrived
+    if PEER_PARK_SLOTS and reached >= PEER_WAIT_CYCLES // 2:
+        problems.append(f"the re-issue reached slot 3 {reached} cycles after the second part arrived, behind "
+                        f"the set-aside part")
+    if not PEER_PARK_SLOTS and not PEER_WAIT_CYCLES <= reached <= PEER_WAIT_CYCLES + BOUND_SLACK + 200:
+        problems.append(f"the re-issue reached slot 3 {reached} cycles after the second part arrived, expected "
+                        f"just after the bound dropped the part ahead of it")
     split.answer_again()
-    await split.wait_complete(PEER_WAIT_CYCLES - HOST_DELAY - (env.cycle - killed))
-    complete = env.cycle - split.arrived(1)
+    await split.wait_complete(2000)
     split.report()
-    write_out = split.arrivals.seen.get("write out")
-    if write_out is None or write_out < killed:
-        problems.append(f"the write behind the second part left at cycle {write_out}, expected after the "
-                        f"DL-down of UP0 at cycle {killed}")
+    waited = seen["write out"] - arrived if "write out" in seen else None
+    if not PEER_PARK_SLOTS and (waited is None or not PEER_WAIT_CYCLES <= waited <= PEER_WAIT_CYCLES + BOUND_SLACK):
+        problems.append(f"the write behind the second part left slot 1's port {waited} cycles after the part "
+                        f"arrived, expected {PEER_WAIT_CYCLES} to {PEER_WAIT_CYCLES + BOUND_SLACK}")
     counts = [tlp.byte_count for _, tlp in split.at_requester]
     received = b"".join(tlp.payload for _, tlp in split.at_requester)
     if counts != [READ_BYTES] or received != split.data:
         problems.append(f"slot 0 received Byte Counts {counts} and {len(received)} bytes, expected the "
                         f"re-issue's answer alone")
-    elif complete >= PEER_WAIT_CYCLES:
-        problems.append(f"slot 0's read completed {complete} cycles after the second part arrived")
+    await env.cycles(200)
     stale = await stale_count(env) - stale_before
     if stale != 1:
         problems.append(f"STALE_CNT rose by {stale}, expected 1")
