@@ -1081,6 +1081,11 @@ test                                            drives and checks
                                                 the waiting parts cause, the walk re-issues the read
                                                 on UP0 for 192 bytes, and slot 3's one-part answer
                                                 alone completes it; STALE_CNT does not move
+``reflected_split_park_dl_down_live_read``      active/standby on UP0; the second part waits on UP1
+                                                after a MOVE, and UP1 goes down while slot 0's read
+                                                is on the live path UP0; the host turns the first
+                                                part down on UP0 600 cycles later, and slot 0
+                                                receives its 128 bytes once, in address order
 ``failover_late_answers_beside_reissues``       60 reads of the slots outstanding on UP0 at DL-down;
                                                 the host answers them on UP1 and answers each re-issue
                                                 one to eight cycles after it arrives; one completion
@@ -1500,7 +1505,7 @@ Tests in CI
 The test stage of that run held about 250 minutes of worker time: 16 and 26
 minutes for the two switch builds, 36 for the unit tests, 10 for the
 harness and reference switch runs and 164 for the top-level tests. To bring
-it to about 120, CI runs 93 top-level tests and the ten failover case files
+it to about 120, CI runs 94 top-level tests and the ten failover case files
 on the four-slot build. On the team simulator it also runs ``main_path``,
 ``failover_acceptance_seed1``, ``slot_error_message_ahead_of_posted`` and
 ``failover_reads_moved_twice_up0_returns`` on the full build. The four-slot
@@ -1566,7 +1571,8 @@ switching and performance      ``main_path``, ``idle_latency``, ``upstream_busy`
                                ``reflected_split_host_completion_stale``,
                                ``reflected_split_park_full``,
                                ``reflected_split_park_passing``,
-                               ``reflected_split_park_dl_down``
+                               ``reflected_split_park_dl_down``,
+                               ``reflected_split_park_dl_down_live_read``
 credits and ordering           ``ordering_backpressure``, ``credits_zero_then_bursts``,
                                ``one_posted_credit``, ``credit_allowance``
 configuration and resets       ``config_register_map``, ``core_reset_mid_traffic``,

@@ -158,3 +158,38 @@ async def reflected_split_park_dl_down(dut):
     if await stale_count(env) != stale_before:
         problems.append("STALE_CNT counted the discarded parts")
     await finish(env, split, problems)
+
+
+@cocotb.test(skip=REFERENCE)
+async def reflected_split_park_dl_down_live_read(dut):
+    """Active/standby on UP0 with both links up. Slot 0's read goes up on
+    UP0. Slot 3 sends the first part on UP0, which the host keeps, and the
+    second on UP1 after a MOVE, which comes straight back down and waits.
+    UP1 goes down, which leaves slot 0's read on the live path, so no walk
+    re-issues it. The host turns the first part down on UP0 600 cycles
+    later, and slot 0 must still receive its 128 bytes once, in address
+    order."""
+    env = await bring_up(dut, "reflected_split_park_dl_down_live_read", modules=[0, 1, 2, 3])
+    await redirect_peers(env)
+    split, port = await moved_split(env, 2, keep={0})
+    await split.wait_arrived(1)
+    await env.cycles(100)
+    timeouts = await drain_timeouts(env)
+    await kill(env, port)
+    await idle_engine(env, f"the failover from {port}")
+    if await drain_timeouts(env) != timeouts:
+        env.trace.write({"ev": "drain_timeout", "cycle": env.cycle, "port": port})
+    await env.cycles(HOST_DELAY)
+    split.give_back(0)
+    await split.wait_complete(2000)
+    if len(split.at_completer) > 1:
+        split.answer_again()
+        await split.wait_complete(2000)
+    split.report()
+    problems = []
+    counts = [tlp.byte_count for _, tlp in split.at_requester]
+    received = b"".join(tlp.payload for _, tlp in split.at_requester)
+    if counts not in ([split.total, PART_BYTES], [split.total]) or received != split.data:
+        problems.append(f"slot 0 received Byte Counts {counts} and {len(received)} bytes, expected its "
+                        f"{split.total} bytes once in address order")
+    await finish(env, split, problems)
