@@ -1505,7 +1505,7 @@ Tests in CI
 The test stage of that run held about 250 minutes of worker time: 16 and 26
 minutes for the two switch builds, 36 for the unit tests, 10 for the
 harness and reference switch runs and 164 for the top-level tests. To bring
-it to about 120, CI runs 94 top-level tests and the ten failover case files
+it to about 120, CI runs 93 top-level tests and the ten failover case files
 on the four-slot build. On the team simulator it also runs ``main_path``,
 ``failover_acceptance_seed1``, ``slot_error_message_ahead_of_posted`` and
 ``failover_reads_moved_twice_up0_returns`` on the full build. The four-slot

@@ -98,6 +98,9 @@ LONG_ONLY_FURTHER = {
     # the same wait as the active/standby move, on the other upstream ingress
     # and with cut-through
     "reflected_split_across_move_active", "reflected_split_across_move_cut_through",
+    # the discard of a stuck dead ingress and the re-issue after it run in
+    # CI through failover_stuck_ingress_discarded
+    "reflected_split_park_dl_down",
 }
 # on Verilator the full build's simulator takes about 26 minutes of one core
 # to build, more than CI can spend on two cores, so there it is built and
