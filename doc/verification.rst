@@ -175,20 +175,20 @@ and a change of a slot's affinity bit ends that slot's.
 
 A completion that the host turns back from a peer below the switch (its
 Completer ID bus lies in the upstream bridge's secondary to subordinate range)
-waits at the upstream lookup when it has Successful Completion status and its
-read's live entry expects more bytes than its Byte Count, also when a walk
-has re-issued the read. Up to ``PEER_PARK_SLOTS`` such parts per upstream
-port are set aside, and the completions behind them are looked up at once. A
-part beyond them waits at the lookup, and the completions behind it on that
-port are looked up only after it has passed or been set aside once a slot
-came free. A waiting part passes once parts received on the other upstream
-port have brought the entry's count down to its Byte Count, and leaves after
-them. It is stale once its read is written off, once the entry is answered or
-quarantined, or once it has waited 4,096 cycles, counted from its first wait
-at the lookup or from its setting aside. Within 256 cycles of the bound it may
-pass or be dropped, and a completion from behind it that leaves there shows
-that it was dropped. A drain timeout of a dead upstream port discards the
-parts that wait in its ingress.
+waits when it has Successful Completion status and its read's live entry
+expects more bytes than its Byte Count, also when a walk has re-issued the
+read. Up to four such parts per upstream port (``PEER_PARK_SLOTS``) are set
+aside, and the completions behind them are looked up at once. A part beyond
+them waits at the lookup, and the completions behind it on that port are
+looked up only after it has passed or has been set aside in a slot that came
+free. A waiting part passes once parts received on the other upstream port,
+or behind it on its own, have brought the entry's count down to its Byte
+Count, and leaves after them. It is stale once its read is written off, once
+the entry is answered or quarantined, or once it has waited 4,096 cycles,
+counted from its first wait at the lookup or from its setting aside. Within
+256 cycles of the bound it may pass or be dropped, and a completion from
+behind it that leaves there shows that it was dropped. A drain timeout of a
+dead upstream port discards the parts that wait in its ingress.
 The trace event ``completion_timeout`` records a read that its requester ended
 with its own Completion Timeout, which is then owed nothing.
 

@@ -46,7 +46,7 @@ PEER_WAIT_CYCLES = 4096
 PEER_WAIT_SLACK = 256
 # later parts that an upstream ingress sets aside while the TLPs behind them
 # go on; a later part beyond them waits at the lookup and stops the ingress
-PEER_PARK_SLOTS = 0
+PEER_PARK_SLOTS = 4
 IN_FLIGHT_AT_HOT_RESET = "in flight at a hot reset"
 
 
@@ -1338,8 +1338,16 @@ class SwitchModel:
     def _pending_completions(self, record):
         key = record.out.key
         for other in self.cpl_order.get((record.flow, key), ()):
-            if other.stamp < record.stamp and other.state == "pending":
+            if other.stamp < record.stamp and other.state == "pending" and not self._later_part(other, record):
                 yield other
+
+    @staticmethod
+    def _later_part(other, record):
+        """A later part of a redirected peer read that an upstream ingress set
+        aside is passed by the earlier part received behind it."""
+        if other.ingress not in UP_PORTS or other.out.status != CPL_SC or record.out.status != CPL_SC:
+            return False
+        return other.out.byte_count < record.out.byte_count
 
     def _sent(self, port, cycle, record):
         problem = self._order_problem(record)

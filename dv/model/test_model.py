@@ -459,7 +459,8 @@ def parts_up_both_ports(builder, first, second):
     builder.tx("UP1", second)
 
 
-def test_later_peer_part_waits_for_the_earlier_part():
+def test_later_peer_part_waits_for_the_earlier_part(monkeypatch):
+    monkeypatch.setattr(switch, "PEER_PARK_SLOTS", 0)
     builder = Builder().standard(acs=ACS_RR | ACS_CR)
     read, (first, second) = split_peer_read(builder)
     builder.rx("DS1", first)
@@ -477,7 +478,8 @@ def test_later_peer_part_waits_for_the_earlier_part():
     assert model.counts["stale"] == 0
 
 
-def test_later_peer_part_leaving_first_is_caught():
+def test_later_peer_part_leaving_first_is_caught(monkeypatch):
+    monkeypatch.setattr(switch, "PEER_PARK_SLOTS", 0)
     builder = Builder().standard(acs=ACS_RR | ACS_CR)
     read, (first, second) = split_peer_read(builder)
     builder.rx("UP1", second)
@@ -488,11 +490,12 @@ def test_later_peer_part_leaving_first_is_caught():
     assert messages(model, "left while it waited")
 
 
-def test_later_peer_part_dropped_after_the_bound():
+def test_later_peer_part_dropped_after_the_bound(monkeypatch):
     """The host never returns the first part, so the second is stale once
     it has waited 4,096 cycles. The third, behind it on the same ingress,
     is looked up only then and waits in its turn. The requester's
     Completion Timeout ends the read."""
+    monkeypatch.setattr(switch, "PEER_PARK_SLOTS", 0)
     builder = Builder().standard(acs=ACS_RR | ACS_CR)
     read, (first, second, third, fourth) = split_peer_read(builder, parts=4)
     builder.rx("UP1", second)
@@ -507,10 +510,11 @@ def test_later_peer_part_dropped_after_the_bound():
     assert model.counts["peer_wait_timeout"] == 2 and model.counts["stale"] == 2
 
 
-def test_earlier_peer_part_behind_the_waiting_part_follows_its_drop():
+def test_earlier_peer_part_behind_the_waiting_part_follows_its_drop(monkeypatch):
     """The host turns the first part down on the link where the second
     waits, so the first is looked up only once the second has been dropped
     at the bound, and leaving then is no fault."""
+    monkeypatch.setattr(switch, "PEER_PARK_SLOTS", 0)
     builder = Builder().standard(acs=ACS_RR | ACS_CR)
     read, (first, second) = split_peer_read(builder)
     builder.rx("UP1", second)
@@ -521,6 +525,45 @@ def test_earlier_peer_part_behind_the_waiting_part_follows_its_drop():
     model = builder.run()
     assert model.violations == []
     assert model.counts["peer_wait_timeout"] == 1 and model.counts["stale"] == 1
+
+
+def test_earlier_peer_part_passes_the_parked_part(monkeypatch):
+    """The host turns the first part down behind the second on one link.
+    The second is set aside, the first passes it, and the second follows."""
+    monkeypatch.setattr(switch, "PEER_PARK_SLOTS", 4)
+    builder = Builder().standard(acs=ACS_RR | ACS_CR)
+    read, (first, second) = split_peer_read(builder)
+    builder.rx("UP1", second)
+    builder.rx("UP1", first)
+    builder.tx("DS0", first)
+    builder.tx("DS0", second)
+    model = builder.run()
+    assert model.violations == []
+    assert model.counts["peer_parked"] == 1 and model.counts["stale"] == 0
+    swapped = Builder().standard(acs=ACS_RR | ACS_CR)
+    read, (first, second) = split_peer_read(swapped)
+    swapped.rx("UP1", second)
+    swapped.rx("UP1", first)
+    swapped.tx("DS0", second)
+    swapped.tx("DS0", first)
+    assert messages(swapped.run(), "requester expects 128")
+
+
+def test_parked_peer_part_dropped_after_the_bound(monkeypatch):
+    monkeypatch.setattr(switch, "PEER_PARK_SLOTS", 4)
+    builder = Builder().standard(acs=ACS_RR | ACS_CR)
+    read, (first, second) = split_peer_read(builder)
+    builder.rx("UP1", second)
+    builder.add({"ev": "completion_timeout", "port": "DS0", "requester": slot_id(0), "tag": 9},
+                cycle=builder.cycle + 4500)
+    model = builder.run()
+    assert model.violations == []
+    assert model.counts["peer_wait_timeout"] == 1 and model.counts["stale"] == 1
+    early = Builder().standard(acs=ACS_RR | ACS_CR)
+    read, (first, second) = split_peer_read(early)
+    early.rx("UP1", second)
+    early.add({"ev": "end"}, cycle=early.cycle + 3000)
+    assert messages(early.run(end=False), "still set aside")
 
 
 def test_host_part_of_the_same_shape_is_stale_at_once():
@@ -538,10 +581,11 @@ def test_host_part_of_the_same_shape_is_stale_at_once():
     assert model.counts["stale"] == 1 and model.counts["peer_wait"] == 0
 
 
-def test_walk_leaves_a_peer_part_waiting():
+def test_walk_leaves_a_peer_part_waiting(monkeypatch):
     """The walk re-issues the read on UP1, and the part still waits there;
     the re-issue's answer, behind it, is looked up once the bound has
     dropped the part and alone completes the read."""
+    monkeypatch.setattr(switch, "PEER_PARK_SLOTS", 0)
     builder = Builder().standard(acs=ACS_RR | ACS_CR)
     read, (first, second) = split_peer_read(builder)
     parts_up_both_ports(builder, first, second)
