@@ -90,6 +90,13 @@ architecture or the reason for none, and the test or run that covers it.
        ``failover_return_dies_in_staging`` and
        ``failover_resume_drops_in_training``, and the case file
        ``failover_return_dies_before_own_run_ends`` at the top level.
+       Failover unit tests ``return_dies_in_survivor_transfer``,
+       ``return_dies_before_survivor_copy`` and
+       ``survivor_returns_and_dies_in_split_read``, the data link layer
+       test ``failover_split_held``, the failover model's run
+       ``failover_thrice``, and the top-level tests of
+       ``top_failover_return_dies`` (``failover_returned_dies_in_copies_seed1``
+       to ``seed3`` on the full build and their four-slot variants).
    * - DR-9
      - Broadcast replicated into eight descriptors freed the shared cell at
        the first commit and returned eight credits for one.
