@@ -297,7 +297,10 @@ well: the write-off's synthesized Completer Abort closes the entry, which is
 then quarantined or free. A retry that meets any other wait (a lock, the
 other ingress's parts, a full hold queue) answers wait, and the TLP stays
 parked. Retries neither start nor end the wait count below, nor change the
-entry the ingress watches for a write-off.
+entry the ingress watches for a write-off. Every answer gives the path of the
+entry it met on ``ort_ing_lk_path``, and the ingress keeps it with a parked
+TLP, so that a TLP kept across the DL-down of its port is held for the
+failover run of its read's path and discarded with it.
 
 Without room the later part answers wait and waits at the lookup for the
 earlier parts of its read. The wait ends in one of three ways:
@@ -358,6 +361,8 @@ ing_ort_lk_final       in     2       that TLP has been parked for
                                       ``CS_ORT_XWAIT`` cycles
 ing_ort_park_room      in     2       registered: the ingress has a free park slot
 ort_ing_lk_park        out    2       park the TLP
+ort_ing_lk_path        out    2       path of the entry the lookup met, 0 for
+                                      UP0
 =====================  =====  ======  ==============================================
 
 =====================  =====  ======  ==============================================

@@ -74,6 +74,7 @@ module ort_lock_prove (
       .tbl_lk_quar   (tbl_lk_quar),
       .tbl_lk_copy   (tbl_lk_copy),
       .tbl_lk_above  (tbl_lk_above),
+      .tbl_lk_path   (),
       .tbl_lk_late   (2'b00),
       .tbl_lk_idx    (tbl_lk_idx),
       .tbl_lk_grant  (tbl_lk_grant),

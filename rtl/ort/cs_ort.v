@@ -24,6 +24,7 @@ module cs_ort #(
     ort_ing_lk_hit,
     ort_ing_lk_wait,
     ort_ing_lk_park,
+    ort_ing_lk_path,
     ort_ing_lk_tbl,
     ort_ing_lk_idx,
     ort_ing_lk_last,
@@ -140,6 +141,8 @@ module cs_ort #(
   output reg [NP-1:0] ort_ing_lk_hit;
   output reg [NP-1:0] ort_ing_lk_wait;
   output reg [CS_NUM_UP-1:0] ort_ing_lk_park;
+  // path of the entry a park answer met
+  output reg [CS_NUM_UP-1:0] ort_ing_lk_path;
   output reg [NP*TBL_W-1:0] ort_ing_lk_tbl;
   output reg [NP*UPW-1:0] ort_ing_lk_idx;
   output reg [NP-1:0] ort_ing_lk_last;
@@ -241,6 +244,7 @@ module cs_ort #(
   wire    [             UP_LK-1:0] up_copy;
   /* verilator lint_off UNUSEDSIGNAL */  // the shared port has no wait of this kind
   wire    [             UP_LK-1:0] up_above;
+  wire    [             UP_LK-1:0] up_path;
   /* verilator lint_on UNUSEDSIGNAL */
   reg     [                   1:0] up_late;
   wire    [         UP_LK*UPW-1:0] up_idx;
@@ -258,6 +262,7 @@ module cs_ort #(
   wire    [         NUM_SLOTS-1:0] ds_quar;
   wire    [         NUM_SLOTS-1:0] ds_copy;
   wire    [         NUM_SLOTS-1:0] ds_above;
+  wire    [         NUM_SLOTS-1:0] ds_path;
   /* verilator lint_on UNUSEDSIGNAL */
   wire    [     NUM_SLOTS*DSW-1:0] ds_idx;
   reg     [         NUM_SLOTS-1:0] ds_grant;
@@ -605,6 +610,7 @@ module cs_ort #(
       ort_ing_lk_hit   <= {NP{1'b0}};
       ort_ing_lk_wait  <= {NP{1'b0}};
       ort_ing_lk_park  <= {CS_NUM_UP{1'b0}};
+      ort_ing_lk_path  <= {CS_NUM_UP{1'b0}};
       park_given_q     <= {CS_NUM_UP{1'b0}};
       ort_ing_lk_last  <= {NP{1'b0}};
       ort_ing_lk_tbl   <= {NP * TBL_W{1'b0}};
@@ -616,6 +622,7 @@ module cs_ort #(
       ort_ing_lk_hit <= dec_grant;
       ort_ing_lk_wait <= dec_wait;
       ort_ing_lk_park <= xw_park;
+      ort_ing_lk_path <= up_path[CS_NUM_UP-1:0];
       park_given_q <= xw_park_new;
       ort_ing_lk_last <= lk_last & dec_grant;
       ort_ing_lk_idx <= dec_idx;
@@ -904,6 +911,7 @@ module cs_ort #(
       .tbl_lk_quar   (up_quar),
       .tbl_lk_copy   (up_copy),
       .tbl_lk_above  (up_above),
+      .tbl_lk_path   (up_path),
       .tbl_lk_late   ({1'b0, up_late}),
       .tbl_lk_idx    (up_idx),
       .tbl_lk_grant  (up_grant),
@@ -999,6 +1007,7 @@ module cs_ort #(
           .tbl_lk_quar   (ds_quar[g]),
           .tbl_lk_copy   (ds_copy[g]),
           .tbl_lk_above  (ds_above[g]),
+          .tbl_lk_path   (ds_path[g]),
           .tbl_lk_late   (1'b0),
           .tbl_lk_idx    (ds_idx[g*DSW+:DSW]),
           .tbl_lk_grant  (ds_grant[g]),

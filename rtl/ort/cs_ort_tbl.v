@@ -41,6 +41,7 @@ module cs_ort_tbl #(
     output reg  [         NLK-1:0] tbl_lk_quar,
     output reg  [         NLK-1:0] tbl_lk_copy,
     output reg  [         NLK-1:0] tbl_lk_above,
+    output reg  [         NLK-1:0] tbl_lk_path,
     /* verilator lint_off UNUSEDSIGNAL */  // only the upstream table quarantines
     input  wire [         NLK-1:0] tbl_lk_late,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -284,6 +285,7 @@ module cs_ort_tbl #(
     tbl_lk_quar = {NLK{1'b0}};
     tbl_lk_copy = {NLK{1'b0}};
     tbl_lk_above = {NLK{1'b0}};
+    tbl_lk_path = {NLK{1'b0}};
     tbl_lk_idx = {NLK * IDX_W{1'b0}};
     for (p = 0; p < NLK; p = p + 1) begin
       tbl_quar_idx = {IDX_W{1'b0}};
@@ -297,6 +299,7 @@ module cs_ort_tbl #(
           if (tbl_copy[i]) tbl_lk_copy[p] = 1'b1;
           if (tbl_rem_q[i] == tbl_lk_bcnt[p*BCNT_W+:BCNT_W]) tbl_lk_ok[p] = 1'b1;
           if (tbl_rem_q[i] > tbl_lk_bcnt[p*BCNT_W+:BCNT_W]) tbl_lk_above[p] = 1'b1;
+          if (tbl_path_q[i]) tbl_lk_path[p] = 1'b1;
         end
         if (tbl_key_eq && tbl_quar[i]) begin
           tbl_lk_quar[p] = 1'b1;

@@ -366,6 +366,7 @@ class OrtBench:
         idx = _unpack(int(dut.ort_ing_lk_idx.value), UPW, self.ports)
         last = _unpack(int(dut.ort_ing_lk_last.value), 1, self.ports)
         park = _unpack(int(dut.ort_ing_lk_park.value), 1, 2) + [0] * (self.ports - 2)
+        park_path = _unpack(int(dut.ort_ing_lk_path.value), 1, 2)
         matched_up = set()
         parked_new = [False, False]
         self.last_answers = {}
@@ -439,6 +440,10 @@ class OrtBench:
                 self.check(answer == result,
                            f"port {port}: key {cpl['key']:#x} bcnt {cpl['bcnt']} answered "
                            f"{answer}, model {result}")
+            # a park answer gives the path the read is tracked on
+            if answer == "park" and found is not None:
+                self.check(park_path[port] == found.path,
+                           f"port {port}: park answer path {park_path[port]}, entry on {found.path}")
             self.real_wait[port] = [answer == "wait" and not retry, self.real_wait[port][0]]
             self.answers.append((port, answer))
             self.last_answers[port] = answer

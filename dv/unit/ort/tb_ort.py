@@ -1985,7 +1985,8 @@ async def peer_later_part_parks(dut):
     because the room it was judged on is a cycle old. Retries of the parked
     part park again until the earlier part on the other ingress has left,
     and then hit. A final retry that does not hit is stale and counted, and
-    without room the later part waits as before."""
+    without room the later part waits as before. Every park answer gives the
+    path its read is tracked on, which the bench compares."""
     bench = OrtBench(dut)
     bench.bus_range = BUS_RANGE
     await bench.start()
