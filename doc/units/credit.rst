@@ -55,7 +55,9 @@ reset the advertised limit equals the reservation. The module counts the
 credits the ingress holds (``ing_cred_rx`` for a TLP it keeps, less
 ``voq_cred_ret`` at commit) and raises the limit by every credit that comes
 back, whether by ``voq_cred_ret`` or by ``ing_cred_ret`` for a TLP that the
-ingress dropped. The outstanding credits of a queue, advertised but not yet
+ingress dropped. A return with ``ing_cred_ret_held`` set is of a TLP that the
+ingress reported kept before (a parked completion, Ingress (cs_ing), Park
+slots), and it leaves the held count as a commit does. The outstanding credits of a queue, advertised but not yet
 returned, therefore stay at its target.
 
 While a port is not in DL_Active its limit is held at the target minus the
@@ -162,6 +164,7 @@ ing_cred_rx_data     in    6       its data credits
 ing_cred_ret_valid   in    1       the ingress dropped a TLP, return its credits
 ing_cred_ret_cls     in    2       its class
 ing_cred_ret_data    in    12      its data credits
+ing_cred_ret_held    in    1       the returned TLP was reported kept before
 ing_cred_idle        in    1       the ingress holds no TLP it has taken and not finished
 dll_cred_rx_start    in    1       the ingress takes the first beat of a TLP from
                                    the data link layer

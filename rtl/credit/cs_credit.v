@@ -43,6 +43,7 @@ module cs_credit #(
     ing_cred_ret_valid,
     ing_cred_ret_cls,
     ing_cred_ret_data,
+    ing_cred_ret_held,
     ing_cred_idle,
     sb_cred_used,
     sb_cred_pool_free,
@@ -95,6 +96,7 @@ module cs_credit #(
   input wire [NL-1:0] ing_cred_ret_valid;
   input wire [CS_CLS_W*NL-1:0] ing_cred_ret_cls;
   input wire [CS_FC_DATA_W*NL-1:0] ing_cred_ret_data;
+  input wire [NL-1:0] ing_cred_ret_held;
   input wire [NL-1:0] ing_cred_idle;
   input wire [CS_NUM_CLS*CS_SB_CNT_W*NL-1:0] sb_cred_used;
   input wire [CS_SB_CNT_W-1:0] sb_cred_pool_free;
@@ -165,6 +167,7 @@ module cs_credit #(
           .ing_cred_ret_valid(ing_cred_ret_valid[p]),
           .ing_cred_ret_cls(ing_cred_ret_cls[CS_CLS_W*p+:CS_CLS_W]),
           .ing_cred_ret_data(ing_cred_ret_data[CS_FC_DATA_W*p+:CS_FC_DATA_W]),
+          .ing_cred_ret_held(ing_cred_ret_held[p]),
           .ing_cred_idle(ing_cred_idle[p]),
           .local_used(sb_cred_used[CS_NUM_CLS*CS_SB_CNT_W*p+:CS_NUM_CLS*CS_SB_CNT_W]),
           .local_lend_grant(credit_lend_grant[CS_NUM_CLS*p+:CS_NUM_CLS]),

@@ -22,6 +22,7 @@ module cs_credit_local #(
     ing_cred_ret_valid,
     ing_cred_ret_cls,
     ing_cred_ret_data,
+    ing_cred_ret_held,
     ing_cred_idle,
     local_used,
     local_lend_grant,
@@ -51,6 +52,8 @@ module cs_credit_local #(
   input wire ing_cred_ret_valid;
   input wire [CS_CLS_W-1:0] ing_cred_ret_cls;
   input wire [CS_FC_DATA_W-1:0] ing_cred_ret_data;
+  // the returned credits were reported kept before
+  input wire ing_cred_ret_held;
   input wire ing_cred_idle;
   input wire [CS_NUM_CLS*CS_SB_CNT_W-1:0] local_used;
   input wire [CS_NUM_CLS-1:0] local_lend_grant;
@@ -183,6 +186,8 @@ module cs_credit_local #(
       reg [DW-1:0] back_in_data;
       reg ret_hit_p1;
       reg [DW-1:0] ret_data_p1;
+      reg rel_hit_p1;
+      reg [DW-1:0] rel_data_p1;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -190,11 +195,15 @@ module cs_credit_local #(
           back_in_data <= {DW{1'b0}};
           ret_hit_p1   <= 1'b0;
           ret_data_p1  <= {DW{1'b0}};
+          rel_hit_p1   <= 1'b0;
+          rel_data_p1  <= {DW{1'b0}};
         end else begin
           back_in_hdr  <= back_in_hdr_now;
           back_in_data <= back_in_data_now;
           ret_hit_p1   <= ret_hit;
           ret_data_p1  <= ret_hit ? {6'd0, voq_cred_ret_data} : {DW{1'b0}};
+          rel_hit_p1   <= drop_hit && ing_cred_ret_held;
+          rel_data_p1  <= (drop_hit && ing_cred_ret_held) ? ing_cred_ret_data : {DW{1'b0}};
         end
       end
 
@@ -208,8 +217,9 @@ module cs_credit_local #(
       wire [DW-1:0] free_data = back_in_data - pay_data;
       wire [HW-1:0] keep_hdr = {{(HW - 1) {1'b0}}, rx_hit};
       wire [DW-1:0] keep_data = rx_hit ? {6'd0, ing_cred_rx_data} : {DW{1'b0}};
-      wire [HW-1:0] back_hdr = {{(HW - 1) {1'b0}}, ret_hit_p1};
-      wire [DW-1:0] back_data = ret_data_p1;
+      // a parked TLP that the ingress drops leaves the held count like a commit
+      wire [HW-1:0] back_hdr = {{(HW - 1) {1'b0}}, ret_hit_p1} + {{(HW - 1) {1'b0}}, rel_hit_p1};
+      wire [DW-1:0] back_data = ret_data_p1 + rel_data_p1;
       wire [HW-1:0] held_less_hdr = held_hdr - back_hdr;
       wire [DW-1:0] held_less_data = held_data - back_data;
       wire [HW-1:0] held_hdr_d = held_less_hdr + keep_hdr;

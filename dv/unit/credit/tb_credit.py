@@ -254,6 +254,7 @@ async def test_local_credits(dut):
         # partner traffic and returns
         rx = [0] * 3
         drops = [0] * 3
+        held_drops = 0
         ret = [0] * 3
         for p in range(NL):
             m = models[p]
@@ -294,9 +295,16 @@ async def test_local_credits(dut):
             pend.sort()
             if pend and pend[0][0] <= cycle:
                 _, c, data = pend.pop(0)
-                ret[0] |= 1 << p
-                ret[1] |= c << (2 * p)
-                ret[2] |= data << (6 * p)
+                # a kept TLP that the ingress drops later returns like a commit
+                if not (drops[0] >> p) & 1 and rng.random() < 0.2:
+                    drops[0] |= 1 << p
+                    drops[1] |= c << (2 * p)
+                    drops[2] |= data << (12 * p)
+                    held_drops |= 1 << p
+                else:
+                    ret[0] |= 1 << p
+                    ret[1] |= c << (2 * p)
+                    ret[2] |= data << (6 * p)
                 ret_back[0][c] += 1
                 ret_back[1][c] += data
                 back[0][c] += 1
@@ -316,6 +324,7 @@ async def test_local_credits(dut):
         dut.ing_cred_ret_valid.value = drops[0]
         dut.ing_cred_ret_cls.value = drops[1]
         dut.ing_cred_ret_data.value = drops[2]
+        dut.ing_cred_ret_held.value = held_drops
         dut.voq_cred_ret_valid.value = ret[0]
         dut.voq_cred_ret_cls.value = ret[1]
         dut.voq_cred_ret_data.value = ret[2]
@@ -383,7 +392,7 @@ async def reset(dut):
                  "egr_cred_give_valid", "egr_cred_give_cls", "egr_cred_give_hdr", "egr_cred_give_data",
                  "voq_cred_ret_valid", "voq_cred_ret_cls", "voq_cred_ret_data", "ing_cred_rx_valid",
                  "ing_cred_rx_cls", "ing_cred_rx_data", "ing_cred_ret_valid", "ing_cred_ret_cls", "ing_cred_ret_data",
-                 "sb_cred_used", "sb_cred_pool_free", "dll_cred_rx_start"]:
+                 "ing_cred_ret_held", "sb_cred_used", "sb_cred_pool_free", "dll_cred_rx_start"]:
         getattr(dut, name).value = 0
     dut.dll_cred_dl_active.value = (1 << NL) - 1
     dut.dll_cred_rx_drained.value = (1 << NL) - 1
