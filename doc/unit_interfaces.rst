@@ -418,6 +418,8 @@ ing_cred_ret_valid  1      the ingress dropped or answered a TLP, return one
                            header credit
 ing_cred_ret_cls    2      its class
 ing_cred_ret_data   12     its data credits
+ing_cred_ret_held   1      that TLP was reported kept before (a parked
+                           completion), take it off the held count
 cred_ing_lim_valid  1      the port is in DL_Active and the limits are valid
 cred_ing_lim_hdr    3*8    advertised header limit per class
 cred_ing_lim_data   3*12   advertised data limit per class
@@ -467,6 +469,8 @@ ort_ing_lk_hit     1      a matching entry was found and is now held
 ort_ing_lk_wait    1      the entry is held or the port was busy: ask again
 ort_ing_lk_park    1      a later part of a redirected peer read: park the TLP
                           (UP0 and UP1)
+ort_ing_lk_path    1      path of the entry the lookup met, kept with a parked
+                          TLP (0 for UP0)
 ort_ing_lk_tbl     4      table of the match
 ort_ing_lk_idx     10     entry of the match
 ort_ing_lk_last    1      the completion finishes the request
@@ -776,18 +780,27 @@ UP1 as ``dll_fo_seq_next`` and ``dll_fo_seq_acked`` (12 bits each).
 Discard (cs_fover to cs_ing)
 ----------------------------
 
-==============  =====  ========================================================
-signal          width  meaning
-==============  =====  ========================================================
-fo_ing_discard  1      drop every TLP that finishes in the ingress, except
-                       injected ones (2 at cs_fover, UP0 and UP1, 0 on the
-                       other ingresses)
-==============  =====  ========================================================
+===================  =====  ===================================================
+signal               width  meaning
+===================  =====  ===================================================
+fo_ing_discard       1      drop every TLP that finishes in the ingress, except
+                            injected ones (2 at cs_fover, UP0 and UP1, 0 on
+                            the other ingresses)
+fo_ing_park_discard  2      ``fo_ing_discard`` of UP0 and UP1, at both
+                            upstream ingresses: drop the parked TLPs that
+                            ``ing_fo_park_path`` holds for that path
+ing_fo_park_path     2      the upstream ingress holds parked TLPs for the run
+                            of UP0 (bit 0) or UP1 (bit 1): those of its own
+                            path, and those of the other path once its link
+                            went down
+===================  =====  ===================================================
 
 cs_fover raises it for a dead upstream port when the run stops waiting for
 that port's receive side and ingress (``DRAIN_WAIT``), and lowers it when the
 port is in DL_Active again. A dropped completion closes its tracker entry as
-bad, so the entry keeps its remaining byte count for the walk.
+bad, so the entry keeps its remaining byte count for the walk. Both upstream
+ingresses drop the parked TLPs that they hold for that port's path as well,
+and a retry of such a TLP that hits meanwhile closes bad.
 
 Write-off (cs_fover to cs_cont)
 -------------------------------
@@ -1025,4 +1038,4 @@ Open interface points
 * No unit takes ``ort_stale_count`` of cs_ort. cs_err counts STALE_CNT from the ingress's stale-completion events, which is exact because each ingress judges at most one completion per cycle.
 * cs_ort checks ``ing_ort_lk_tbl``, ``ing_ort_cl_tbl`` and ``ing_ort_cl_idx`` in its bound checker only, and its logic does not read them.
 * cs_credit takes ``cred_dll_adv_*`` as the limits the partner is told, but cs_dll may advertise less because of its receive FIFO bound.
-* cs_fover takes ``ing_idle`` of the UP0 and UP1 ingresses as ``ing_fo_idle`` and ``dll_rx_drained`` of their data link layers as ``dll_fo_rx_drained``. ``ing_idle`` is high while no TLP taken by the ingress is still unfinished, and ``dll_rx_drained`` while the port is down and its receive drain has ended.
+* cs_fover takes ``ing_idle`` of the UP0 and UP1 ingresses, each low also while the other upstream ingress shows its path on ``ing_fo_park_path``, as ``ing_fo_idle``, and ``dll_rx_drained`` of their data link layers as ``dll_fo_rx_drained``. ``ing_idle`` is high while no TLP taken by the ingress is still unfinished and no parked TLP of a read tracked on its own path is left, and ``dll_rx_drained`` while the port is down and its receive drain has ended.

@@ -305,6 +305,7 @@ module cs_switch #(
   wire [NL-1:0] ing_cred_ret_valid;
   wire [2*NL-1:0] ing_cred_ret_cls;
   wire [12*NL-1:0] ing_cred_ret_data;
+  wire [NL-1:0] ing_cred_ret_held;
   wire [NL-1:0] ing_cred_idle;
   wire [NL-1:0] dll_cred_rx_start;
   wire [NL-1:0] dll_cred_rx_drained;
@@ -352,6 +353,8 @@ module cs_switch #(
   wire [CS_NUM_UP-1:0] up_ort_lk_final;
   wire [CS_NUM_UP-1:0] up_ort_park_room;
   wire [CS_NUM_UP-1:0] ort_up_lk_park;
+  wire [CS_NUM_UP-1:0] ort_up_lk_path;
+  wire [CS_NUM_UP*CS_NUM_UP-1:0] up_park_path;
   wire [CS_NUM_UP-1:0] up_ort_ln_taken;
   wire [CS_NUM_UP*CS_CLS_W-1:0] up_ort_ln_cls;
   wire [CS_NUM_UP*IW-1:0] up_ort_ln_idx;
@@ -643,8 +646,11 @@ module cs_switch #(
       wire ing_ort_lk_retry_w;
       wire ing_ort_lk_final_w;
       wire ing_ort_park_room_w;
+      wire [CS_NUM_UP-1:0] ing_park_path_w;
       /* verilator lint_on UNUSEDSIGNAL */
       wire ort_ing_lk_park_w;
+      wire ort_ing_lk_path_w;
+      wire [CS_NUM_UP-1:0] fo_park_discard_w;
       /* verilator lint_on UNUSEDSIGNAL */
       wire ing_voq_drop_valid;
       wire voq_ing_drop_ready;
@@ -711,6 +717,9 @@ module cs_switch #(
         assign up_ort_lk_final[port] = ing_ort_lk_final_w;
         assign up_ort_park_room[port] = ing_ort_park_room_w;
         assign ort_ing_lk_park_w = ort_up_lk_park[port];
+        assign ort_ing_lk_path_w = ort_up_lk_path[port];
+        assign fo_park_discard_w = fo_ing_discard;
+        assign up_park_path[port*CS_NUM_UP+:CS_NUM_UP] = ing_park_path_w;
         assign up_ort_ln_taken[port] = ing_voq_link_valid;
         assign up_ort_ln_cls[port*CS_CLS_W+:CS_CLS_W] = ing_voq_link_desc[CS_D_CLS_LSB+:CS_CLS_W];
         assign up_ort_ln_idx[port*IW+:IW] = voq_ing_link_idx;
@@ -718,7 +727,9 @@ module cs_switch #(
         assign up_ort_ln_bad[port] = ing_voq_close_valid && ing_voq_close_bad;
         assign up_ort_ln_bad_idx[port*IW+:IW] = ing_voq_close_idx;
         assign up_rx_drained[port] = dll_rx_drained;
-        assign up_ing_idle[port] = ing_idle;
+        // parts parked at the other upstream ingress whose reads are
+        // tracked on this path hold this path's drain as well
+        assign up_ing_idle[port] = ing_idle && !up_park_path[(1-port)*CS_NUM_UP+port];
         assign up_fo_rd_valid[port] = dll_fo_rd_valid;
         assign up_fo_rd_sop[port] = dll_fo_rd_sop;
         assign up_fo_rd_eop[port] = dll_fo_rd_eop;
@@ -769,6 +780,8 @@ module cs_switch #(
         assign fo_free_w = 1'b0;
         assign fo_discard_w = 1'b0;
         assign ort_ing_lk_park_w = 1'b0;
+        assign ort_ing_lk_path_w = 1'b0;
+        assign fo_park_discard_w = {CS_NUM_UP{1'b0}};
         assign fo_egr_valid_w = 1'b0;
         assign fo_egr_sop_w = 1'b0;
         assign fo_egr_eop_w = 1'b0;
@@ -932,6 +945,7 @@ module cs_switch #(
           .ort_ing_lk_hit      (ort_ing_lk_hit[port]),
           .ort_ing_lk_wait     (ort_ing_lk_wait[port]),
           .ort_ing_lk_park     (ort_ing_lk_park_w),
+          .ort_ing_lk_path     (ort_ing_lk_path_w),
           .ort_ing_lk_tbl      (ort_ing_lk_tbl[4*port+:4]),
           .ort_ing_lk_idx      (ort_ing_lk_idx[UPW*port+:UPW]),
           .ort_ing_lk_last     (ort_ing_lk_last[port]),
@@ -966,6 +980,7 @@ module cs_switch #(
           .ing_cred_ret_valid  (ing_cred_ret_valid[port]),
           .ing_cred_ret_cls    (ing_cred_ret_cls[2*port+:2]),
           .ing_cred_ret_data   (ing_cred_ret_data[12*port+:12]),
+          .ing_cred_ret_held   (ing_cred_ret_held[port]),
           .ing_err_evt         (ing_err_evt[EW*port+:EW]),
           .ing_err_hlog_valid  (ing_err_hlog_valid[port]),
           .ing_err_hlog        (ing_err_hlog[HW*port+:HW]),
@@ -974,7 +989,9 @@ module cs_switch #(
           .ing_err_msg_fn      (ing_err_msg_fn),
           .ing_err_msg_fwd     (ing_err_msg_fwd),
           .ing_idle            (ing_idle),
-          .fo_ing_discard      (fo_discard_w)
+          .fo_ing_discard      (fo_discard_w),
+          .fo_ing_park_discard (fo_park_discard_w),
+          .ing_fo_park_path    (ing_park_path_w)
       );
       assign ing_cred_idle[port] = ing_idle;
       assign dll_cred_rx_start[port] = dll_ing_valid && ing_dll_ready && dll_ing_sop;
@@ -1247,6 +1264,7 @@ module cs_switch #(
       .ort_ing_lk_hit      (1'b0),
       .ort_ing_lk_wait     (1'b0),
       .ort_ing_lk_park     (1'b0),
+      .ort_ing_lk_path     (1'b0),
       .ort_ing_lk_tbl      (4'd0),
       .ort_ing_lk_idx      ({UPW{1'b0}}),
       .ort_ing_lk_last     (1'b0),
@@ -1281,6 +1299,7 @@ module cs_switch #(
       .ing_cred_ret_valid  (),
       .ing_cred_ret_cls    (),
       .ing_cred_ret_data   (),
+      .ing_cred_ret_held   (),
       .ing_err_evt         (mgmt_ing_err_evt),
       .ing_err_hlog_valid  (mgmt_ing_hlog_valid),
       .ing_err_hlog        (mgmt_ing_hlog),
@@ -1289,7 +1308,9 @@ module cs_switch #(
       .ing_err_msg_fn      (),
       .ing_err_msg_fwd     (),
       .ing_idle            (),
-      .fo_ing_discard      (1'b0)
+      .fo_ing_discard      (1'b0),
+      .fo_ing_park_discard ({CS_NUM_UP{1'b0}}),
+      .ing_fo_park_path    ()
   );
 
   // the switch's own completions are never tracked, so a lookup from the
@@ -1579,6 +1600,7 @@ module cs_switch #(
       .ing_cred_ret_valid (ing_cred_ret_valid),
       .ing_cred_ret_cls   (ing_cred_ret_cls),
       .ing_cred_ret_data  (ing_cred_ret_data),
+      .ing_cred_ret_held  (ing_cred_ret_held),
       .ing_cred_idle      (ing_cred_idle),
       .sb_cred_used       (sb_cred_used),
       .sb_cred_pool_free  (sb_cred_pool_free),
@@ -1620,6 +1642,7 @@ module cs_switch #(
       .ort_ing_lk_hit     (ort_ing_lk_hit),
       .ort_ing_lk_wait    (ort_ing_lk_wait),
       .ort_ing_lk_park    (ort_up_lk_park),
+      .ort_ing_lk_path    (ort_up_lk_path),
       .ort_ing_lk_tbl     (ort_ing_lk_tbl),
       .ort_ing_lk_idx     (ort_ing_lk_idx),
       .ort_ing_lk_last    (ort_ing_lk_last),

@@ -350,9 +350,16 @@ bad before it is parked is dropped like any other.
 The slot keeps the descriptor as the link stage built it, rather than the TLP
 record, end record and cell list, so a parked TLP is linked from one register
 without passing the descriptor logic again. It holds 320 bits of descriptor,
-the received credits, the ECRC verdict and a count of the cycles since the
+the received credits, the ECRC verdict, the path of the tracker entry that the
+park answer met (``ort_ing_lk_path``) and a count of the cycles since the
 park. Slot 0 is the oldest, and a slot that leaves moves the younger ones
 down.
+
+A parked TLP is reported to the credit manager as kept when it is parked, as
+a linked TLP is. The limits that restart with a new link of the port
+therefore leave room for it. A hit links it without a second report, so the
+ordering queues return its credits at the commit, and every other end
+returns them on ``ing_cred_ret`` with ``ing_cred_ret_held`` set.
 
 A parked TLP asks the tracker again with ``ing_ort_lk_retry`` set, oldest
 first and then each younger one in turn, one retry at a time. A retry is
@@ -374,14 +381,40 @@ park or wait             stays parked, the next slot is retried
 =======================  ================================================
 
 After 4,095 cycles in its slot a TLP's next retry carries
-``ing_ort_lk_final``, and the tracker answers it stale unless it hits. While
-``fo_ing_discard`` is high no retry is made, and every parked TLP is dropped
-in turn without an event or a credit report, as a discarded TLP is. Parked
-TLPs keep ``ing_idle`` low, so a failover run waits for them or discards them
-like the TLPs still in the queue. A hot reset from the host clears the bus
-numbers of the upstream bridge, so no completion is a peer's afterwards, and
-the next retry of each parked TLP is stale. The slot ingresses have no park
-slots and never receive a park answer.
+``ing_ort_lk_final``, and the tracker answers it stale unless it hits. A hot
+reset from the host clears the bus numbers of the upstream bridge, so no
+completion is a peer's afterwards, and the next retry of each parked TLP is
+stale. The slot ingresses have no park slots and never receive a park answer.
+
+Failover of a path
+------------------
+
+A parked TLP of a read tracked on the ingress's own path belongs to the
+port's failover run: it keeps ``ing_idle`` low and is dropped at the port's
+discard. A parked TLP of a read tracked on the other path belongs to no run
+while the port's link stays up. Once the link goes down (``cred_ing_rx_clr``)
+the slot marks it kept, and from then on it belongs to the run of the other
+path. ``ing_fo_park_path`` shows the paths that parked TLPs belong to, and
+the top level holds the other path's ``ing_fo_idle`` low with it. Both
+upstream ingresses take the discard of both paths (``fo_ing_park_discard``).
+While a path is discarded, no retry is made until every parked TLP that
+belongs to it has been dropped, in turn and without an event, its held
+credits returned. A retry that was already on its way and hits is closed
+bad, like a discarded hit in the TLP queue. The walk of a path follows its
+drain or its discard, so no TLP received on a link that went down leaves a
+slot after its read has been re-issued.
+
+A kept TLP therefore survives the discard of the port that received it. It
+does not hold that port's run, keeps its slot through the return of the
+port's link, and goes on retrying, because its retries need no link. It
+reaches the requester once the earlier parts have left, or is stale at its
+bound or once its read is written off, quarantined or freed. When the path
+of its read goes down as well, that path's run waits for it and its discard
+drops it, before the walk re-issues the read. A parked TLP of a port whose
+link is up is left to its retries when the other path fails over, and meets
+the re-issued read's entry like any later part. The discard of a port drops
+every TLP still in its TLP queue, a completion that received a park answer
+but is not yet parked and a later part waiting at a full park among them.
 
 Completion injection
 --------------------
@@ -434,7 +467,7 @@ end queue              8 x 35 bits                     flops
 ECRC queue             8 x 1 bit                       flops
 cell-list queue        8 x 100 bits                    flops
 cell list collector    8 x 12 bits                     flops
-park slots (UP only)   4 x 342 bits                    flops
+park slots (UP only)   4 x 343 bits                    flops
 =====================  ==============================  ====================
 
 No array exceeds 4,096 bits, so no RAM wrapper is used.
@@ -550,8 +583,18 @@ test_park_stale_and_bound  a parked part whose read is freed is stale on its
                            retried finally after 4,096 cycles and is stale
 test_park_full             a fifth later part waits at a full park and stops
                            the write behind it until a parked part hits
-test_park_discard          parked parts keep the ingress from idle and are
-                           dropped quietly by a discard
+test_park_discard          parked parts of reads on the port's own path keep
+                           the ingress from idle and are dropped quietly by
+                           its discard, their held credits returned
+test_park_kept             parts of a read on the other path, kept at the
+                           link's DL-down, survive the discard beside a
+                           dropped one of the own path, hold only the other
+                           path, stay parked through the link's return and
+                           follow the earlier part
+test_park_path_discarded   a part of a live port is left alone by the other
+                           path's discard; once kept it is dropped quietly
+                           at that discard and never linked, even when its
+                           retry would hit
 test_pause_every_beat      writes of 1, 2, W-1, W, W+1 and 128 dwords, with
                            and without a digest, pausing after each beat in
                            turn: the cells the taken dwords complete are

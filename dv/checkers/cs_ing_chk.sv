@@ -39,6 +39,9 @@ module cs_ing_chk #(
     input wire ort_ing_lk_park,
     input wire park_put,
     input wire [2:0] park_count,
+    input wire [1:0] park_hold,
+    input wire       park_op_link,
+    input wire       park_op_dropped,
 
     input wire       in_tlp_q,
     input wire [3:0] tlp_count_q,
@@ -261,6 +264,17 @@ module cs_ing_chk #(
       reset_seen
   )) park_put |-> park_count < 3'd4);
 
+  // a drain is held only by parked TLPs, and none that a discard drops
+  // leaves for the queues
+  a_park_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(
+      reset_seen
+  )) park_hold != 2'b00 |-> park_count != 3'd0);
+  a_park_discard_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(
+      reset_seen
+  )) park_op_link |-> !park_op_dropped);
+
 endmodule
 
 bind cs_ing cs_ing_chk #(
@@ -300,6 +314,9 @@ bind cs_ing cs_ing_chk #(
     .ort_ing_lk_park     (ort_ing_lk_park),
     .park_put            (u_link.park_put),
     .park_count          (u_link.park_count),
+    .park_hold           (u_link.park_hold),
+    .park_op_link        (u_link.op_link),
+    .park_op_dropped     (u_link.park_run[u_link.retry_slot_q] && u_link.park_discard[u_link.op_path]),
     .in_tlp_q            (u_rx.in_tlp_q),
     .tlp_count_q         (u_rx.tlp_count_q),
     .chunk_count_q       (u_cell.count_q),

@@ -50,6 +50,7 @@ module cs_ing #(
     ort_ing_lk_hit,
     ort_ing_lk_wait,
     ort_ing_lk_park,
+    ort_ing_lk_path,
     ort_ing_lk_tbl,
     ort_ing_lk_idx,
     ort_ing_lk_last,
@@ -84,6 +85,7 @@ module cs_ing #(
     ing_cred_ret_valid,
     ing_cred_ret_cls,
     ing_cred_ret_data,
+    ing_cred_ret_held,
     ing_err_evt,
     ing_err_hlog_valid,
     ing_err_hlog,
@@ -92,7 +94,9 @@ module cs_ing #(
     ing_err_msg_fn,
     ing_err_msg_fwd,
     ing_idle,
-    fo_ing_discard
+    fo_ing_discard,
+    fo_ing_park_discard,
+    ing_fo_park_path
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared include files hold more names than one module uses
@@ -152,6 +156,7 @@ module cs_ing #(
   input wire ort_ing_lk_hit;
   input wire ort_ing_lk_wait;
   input wire ort_ing_lk_park;
+  input wire ort_ing_lk_path;
   input wire [CS_ING_TBL_W-1:0] ort_ing_lk_tbl;
   input wire [CS_ORT_UP_IDX_W-1:0] ort_ing_lk_idx;
   input wire ort_ing_lk_last;
@@ -190,6 +195,7 @@ module cs_ing #(
   output wire ing_cred_ret_valid;
   output wire [CS_CLS_W-1:0] ing_cred_ret_cls;
   output wire [CS_FC_DATA_W-1:0] ing_cred_ret_data;
+  output wire ing_cred_ret_held;
 
   output wire [CS_EVT_W-1:0] ing_err_evt;
   output wire ing_err_hlog_valid;
@@ -202,6 +208,10 @@ module cs_ing #(
   output wire ing_idle;
   // failover gave up draining the dead port
   input wire fo_ing_discard;
+  // the same for each upstream path, and the parked tlps whose reads are
+  // tracked on each
+  input wire [CS_NUM_UP-1:0] fo_ing_park_discard;
+  output wire [CS_NUM_UP-1:0] ing_fo_park_path;
 
   localparam integer IS_MGMT = (PORT == NUM_SLOTS + 2) ? 1 : 0;
   localparam integer OWN_BR = (PORT >= CS_PORT_DS0 && PORT < CS_PORT_DS0 + NUM_SLOTS) ? 1 + PORT - CS_PORT_DS0 : 0;
@@ -219,7 +229,7 @@ module cs_ing #(
   wire ecrc_err_p4;
   wire cell_space_ok;
   wire tlp_pop;
-  wire park_busy;
+  wire [CS_NUM_UP-1:0] park_hold;
   wire ecrc_chk_en = (IS_MGMT == 0) && cfg_br[OWN_BR*CS_BRCFG_W+CS_BR_ECRC_CHK_BIT];
 
   cs_ing_rx #(
@@ -441,6 +451,7 @@ module cs_ing #(
       .ort_ing_lk_hit      (ort_ing_lk_hit),
       .ort_ing_lk_wait     (ort_ing_lk_wait),
       .ort_ing_lk_park     (ort_ing_lk_park),
+      .ort_ing_lk_path     (ort_ing_lk_path),
       .ort_ing_lk_tbl      (ort_ing_lk_tbl),
       .ort_ing_lk_idx      (ort_ing_lk_idx),
       .ort_ing_lk_last     (ort_ing_lk_last),
@@ -450,7 +461,8 @@ module cs_ing #(
       .ing_ort_cl_idx      (ing_ort_cl_idx),
       .ing_ort_cl_good     (ing_ort_cl_good),
       .ing_ort_ln_valid    (ing_ort_ln_valid),
-      .park_busy           (park_busy),
+      .park_discard        (fo_ing_park_discard),
+      .park_hold           (park_hold),
       .cred_ing_lim_valid  (cred_ing_lim_valid),
       .cred_ing_lim_hdr    (cred_ing_lim_hdr),
       .cred_ing_lim_data   (cred_ing_lim_data),
@@ -463,6 +475,7 @@ module cs_ing #(
       .ing_cred_ret_valid  (ing_cred_ret_valid),
       .ing_cred_ret_cls    (ing_cred_ret_cls),
       .ing_cred_ret_data   (ing_cred_ret_data),
+      .ing_cred_ret_held   (ing_cred_ret_held),
       .ing_err_evt         (ing_err_evt),
       .ing_err_hlog_valid  (ing_err_hlog_valid),
       .ing_err_hlog        (ing_err_hlog),
@@ -472,7 +485,8 @@ module cs_ing #(
       .ing_err_msg_fwd     (ing_err_msg_fwd)
   );
 
-  // tlps taken and not yet finished, parked ones included
+  // tlps taken and not yet finished, and parked ones whose reads are
+  // tracked on this port's own path
   reg [3:0] idle_tlps_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) idle_tlps_q <= 4'd0;
@@ -480,6 +494,8 @@ module cs_ing #(
       idle_tlps_q <= idle_tlps_q + {3'd0, (dll_ing_valid && ing_dll_ready && dll_ing_sop) ||
           (cont_ing_inj_valid && ing_cont_inj_ready) || (cfg_ing_valid && ing_cfg_ready)} - {3'd0, tlp_pop};
   end
-  assign ing_idle = (idle_tlps_q == 4'd0) && !park_busy;
+  localparam integer OWN_PATH = (PORT == 1) ? 1 : 0;
+  assign ing_idle = (idle_tlps_q == 4'd0) && !park_hold[OWN_PATH];
+  assign ing_fo_park_path = park_hold;
 
 endmodule

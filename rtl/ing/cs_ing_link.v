@@ -48,6 +48,7 @@ module cs_ing_link #(
     ort_ing_lk_hit,
     ort_ing_lk_wait,
     ort_ing_lk_park,
+    ort_ing_lk_path,
     ort_ing_lk_tbl,
     ort_ing_lk_idx,
     ort_ing_lk_last,
@@ -57,7 +58,8 @@ module cs_ing_link #(
     ing_ort_cl_idx,
     ing_ort_cl_good,
     ing_ort_ln_valid,
-    park_busy,
+    park_discard,
+    park_hold,
     cred_ing_lim_valid,
     cred_ing_lim_hdr,
     cred_ing_lim_data,
@@ -70,6 +72,7 @@ module cs_ing_link #(
     ing_cred_ret_valid,
     ing_cred_ret_cls,
     ing_cred_ret_data,
+    ing_cred_ret_held,
     ing_err_evt,
     ing_err_hlog_valid,
     ing_err_hlog,
@@ -144,6 +147,7 @@ module cs_ing_link #(
   input wire ort_ing_lk_hit;
   input wire ort_ing_lk_wait;
   input wire ort_ing_lk_park;
+  input wire ort_ing_lk_path;
   input wire [TBL_W-1:0] ort_ing_lk_tbl;
   input wire [IDX_W-1:0] ort_ing_lk_idx;
   /* verilator lint_off UNUSEDSIGNAL */  // the tracker marks a byte count mismatch stale itself
@@ -155,7 +159,8 @@ module cs_ing_link #(
   output wire [IDX_W-1:0] ing_ort_cl_idx;
   output wire ing_ort_cl_good;
   output wire ing_ort_ln_valid;
-  output wire park_busy;
+  input wire [CS_NUM_UP-1:0] park_discard;
+  output wire [CS_NUM_UP-1:0] park_hold;
 
   input wire cred_ing_lim_valid;
   input wire [CS_NUM_CLS*CS_FC_HDR_W-1:0] cred_ing_lim_hdr;
@@ -169,6 +174,7 @@ module cs_ing_link #(
   output reg ing_cred_ret_valid;
   output reg [CS_CLS_W-1:0] ing_cred_ret_cls;
   output reg [CS_FC_DATA_W-1:0] ing_cred_ret_data;
+  output reg ing_cred_ret_held;
 
   output reg [CS_EVT_W-1:0] ing_err_evt;
   output reg ing_err_hlog_valid;
@@ -203,6 +209,9 @@ module cs_ing_link #(
   reg info_lk_done[0:DEPTH-1];
   reg info_lk_hit[0:DEPTH-1];
   reg info_lk_park[0:DEPTH-1];
+  /* verilator lint_off UNUSEDSIGNAL */  // only an upstream ingress parks
+  reg info_lk_path[0:DEPTH-1];
+  /* verilator lint_on UNUSEDSIGNAL */
   reg [TBL_W-1:0] info_lk_tbl[0:DEPTH-1];
   reg [IDX_W-1:0] info_lk_idx[0:DEPTH-1];
   reg [CS_ER_W-1:0] end_mem[0:DEPTH-1];
@@ -268,6 +277,8 @@ module cs_ing_link #(
   reg msg_fwd_q;
   reg keep_q;
   reg ret_q;
+  reg ret_held_q;
+  reg op_link_q;
   reg [CS_CLS_W-1:0] cred_cls_q;
   reg [CS_DCRED_W-1:0] cred_data_q;
   reg [CS_IR_RCRED_W-1:0] cred_ret_q;
@@ -279,6 +290,8 @@ module cs_ing_link #(
   wire [CS_DESC_DATA_W-1:0] park_take_desc;
   wire [CS_IR_RCRED_W-1:0] park_take_rcred;
   wire park_take_ecrc;
+  wire [CS_ING_PARK-1:0] park_path;
+  wire [CS_ING_PARK-1:0] park_kept;
   reg [PARK_CNT_W-1:0] park_owed_q;
   reg [HITS_W-1:0] open_hits_q;
   reg retry_busy_q;
@@ -287,6 +300,7 @@ module cs_ing_link #(
   reg waited_q;
   reg op_pend_q;
   reg op_hit_q;
+  reg op_quiet_q;
   reg [IDX_W-1:0] op_idx_q;
 
   // head of the queues
@@ -385,14 +399,44 @@ module cs_ing_link #(
   wire fin_hit = finish && need_ort_close && (verdict == V_FORWARD);
   assign tlp_pop = finish;
 
+  // Parked TLPs by the path of their reads. A TLP of the port's own path
+  // belongs to the port's failover run. One of the other path
+  // whose link has gone down since it was received belongs to the run of
+  // that path instead, which waits for it and whose discard drops it, so it
+  // never leaves after that path's walk has re-issued its read.
+  localparam [0:0] OWN_PATH = (PORT == 1);
+  reg [CS_ING_PARK-1:0] park_valid;
+  reg [CS_ING_PARK-1:0] park_run;
+  reg [CS_ING_PARK-1:0] drop_mask;
+  reg [PARK_SLOT_W-1:0] drop_sel;
+  integer j;
+  always @(*) begin
+    drop_sel = {PARK_SLOT_W{1'b0}};
+    for (j = 0; j < CS_ING_PARK; j = j + 1) begin
+      park_valid[j] = j < park_count;
+      park_run[j]   = park_valid[j] && ((park_path[j] == OWN_PATH) || park_kept[j]);
+      drop_mask[j]  = park_run[j] && park_discard[park_path[j]];
+    end
+    for (j = CS_ING_PARK - 1; j >= 0; j = j - 1) begin
+      if (drop_mask[j]) drop_sel = j[PARK_SLOT_W-1:0];
+    end
+  end
+  wire drop_any = |drop_mask;
+  assign park_hold = {|(park_run & park_path), |(park_run & ~park_path)};
+
   // A parked TLP that hit on its retry is linked complete and closes good,
-  // one that turned stale is dropped, and on a discarded port every parked
-  // TLP is dropped quietly. The head waits while such a move is pending.
+  // and one that turned stale is dropped. A parked TLP of a run whose path
+  // the failover engine discards is dropped quietly, and a hit of such a TLP
+  // closes bad, so nothing the walk of that path re-issues leaves from a
+  // slot. The head waits while such a move is pending.
+  wire op_path = park_path[retry_slot_q];
+  wire op_quiet = op_quiet_q || (park_run[retry_slot_q] && park_discard[op_path]);
   wire op_sel = op_pend_q && !open_q;
-  wire op_go = op_sel && (!stall || ing_discard) && ort_free && !drop_hold;
-  wire op_link = op_go && op_hit_q && !ing_discard;
-  wire op_stale = op_go && !op_hit_q && !ing_discard;
+  wire op_go = op_sel && (!stall || op_quiet) && ort_free && !drop_hold;
+  wire op_link = op_go && op_hit_q && !op_quiet;
+  wire op_stale = op_go && !op_hit_q && !op_quiet;
   wire op_close = op_go && op_hit_q;
+  wire op_release = op_go && !op_link;
   wire [NCELLS_W-1:0] op_ncells = park_take_desc[CS_D_NCELLS_LSB+:NCELLS_W];
   wire op_has_cells = op_ncells != {NCELLS_W{1'b0}};
   wire [CS_CLS_W-1:0] op_cls = park_take_desc[CS_D_CLS_LSB+:CS_CLS_W];
@@ -533,13 +577,13 @@ module cs_ing_link #(
   // between two lookups of a head that waits, and only while no hit of the
   // ingress waits for its close, so a hit on the retry closes in hit order.
   // No new lookup is issued until the retry's outcome has left.
-  wire retry_go = IS_UP && (park_count != {PARK_CNT_W{1'b0}}) && !retry_busy_q && !ing_discard
+  wire retry_go = IS_UP && (park_count != {PARK_CNT_W{1'b0}}) && !retry_busy_q && !drop_any
                 && (lk_pipe_valid_q == {LK_STAGES{1'b0}}) && (open_hits_q == {HITS_W{1'b0}})
                 && !cl_valid_q && !release_q && (!lk_pending || waited_q);
   wire [PARK_SLOT_W-1:0] retry_sel = ({1'b0, retry_ptr_q} < park_count) ? retry_ptr_q : {PARK_SLOT_W{1'b0}};
   wire retry_answer = lk_pipe_valid_q[LK_STAGES-1] && lk_pipe_retry_q[LK_STAGES-1] && ort_ing_lk_done;
   wire retry_again = retry_answer && (ort_ing_lk_wait || ort_ing_lk_park);
-  wire discard_go = IS_UP && ing_discard && (park_count != {PARK_CNT_W{1'b0}}) && !retry_busy_q;
+  wire discard_go = IS_UP && drop_any && !retry_busy_q;
   wire lk_advance = lk_pending && !rewind && !retry_hold && !retry_go && !retry_busy_q;
   wire issue = lk_advance && lk_needed;
   wire [PW:0] lk_scan = lk_advance ? lk_ptr_q + 1'b1 : lk_ptr_q;
@@ -585,7 +629,11 @@ module cs_ing_link #(
 
   wire return_credit = finish && !h_inj && (IS_UP != 0 || IS_DS != 0)
                      && (verdict == V_DROP || verdict == V_RESPOND);
-  wire keep_credit = finish && !h_inj && (IS_UP != 0 || IS_DS != 0) && (verdict == V_FORWARD);
+  // A parked TLP is reported kept when it is parked, as if it were linked,
+  // so the limits that restart with a new link leave room for it. Whatever
+  // ends it later returns its credits as held ones.
+  wire keep_credit = finish && !h_inj && (IS_UP != 0 || IS_DS != 0) &&
+      (verdict == V_FORWARD || verdict == V_PARK);
   wire count_credit = finish && !h_inj && verdict != V_SILENT && verdict != V_OVERFLOW;
 
   // room per class after this cycle's count
@@ -685,10 +733,14 @@ module cs_ing_link #(
           .park_in_desc    (desc),
           .park_in_rcred   (h_rcred),
           .park_in_ecrc    (ecrc_err),
+          .park_in_path    (info_lk_path[rd]),
+          .park_link_down  (cred_ing_rx_clr),
           .park_put        (park_put),
           .park_take       (op_go),
           .park_take_slot  (retry_slot_q),
           .park_count      (park_count),
+          .park_path       (park_path),
+          .park_kept       (park_kept),
           .park_retry_slot (retry_sel),
           .park_retry_hdr  (park_retry_hdr),
           .park_retry_final(park_retry_final),
@@ -703,10 +755,10 @@ module cs_ing_link #(
       assign park_take_desc = {CS_DESC_DATA_W{1'b0}};
       assign park_take_rcred = {CS_IR_RCRED_W{1'b0}};
       assign park_take_ecrc = 1'b0;
+      assign park_path = {CS_ING_PARK{1'b0}};
+      assign park_kept = {CS_ING_PARK{1'b0}};
     end
   endgenerate
-
-  assign park_busy = (park_count != {PARK_CNT_W{1'b0}}) || op_pend_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -719,6 +771,7 @@ module cs_ing_link #(
       waited_q <= 1'b0;
       op_pend_q <= 1'b0;
       op_hit_q <= 1'b0;
+      op_quiet_q <= 1'b0;
       op_idx_q <= {IDX_W{1'b0}};
     end else begin
       park_owed_q <= owed_next;
@@ -732,11 +785,13 @@ module cs_ing_link #(
         retry_busy_q <= 1'b1;
         retry_slot_q <= retry_sel;
         retry_ptr_q  <= retry_sel;
+        op_quiet_q   <= 1'b0;
       end else if (discard_go) begin
         retry_busy_q <= 1'b1;
-        retry_slot_q <= {PARK_SLOT_W{1'b0}};
+        retry_slot_q <= drop_sel;
         op_pend_q    <= 1'b1;
         op_hit_q     <= 1'b0;
+        op_quiet_q   <= 1'b1;
       end else if (retry_again) begin
         retry_busy_q <= 1'b0;
         retry_ptr_q  <= retry_slot_q + 1'b1;
@@ -775,6 +830,7 @@ module cs_ing_link #(
     if (answer_live && !ort_ing_lk_wait) begin
       info_lk_hit[answer_entry[PW-1:0]]  <= ort_ing_lk_hit;
       info_lk_park[answer_entry[PW-1:0]] <= IS_UP && ort_ing_lk_park;
+      info_lk_path[answer_entry[PW-1:0]] <= ort_ing_lk_path;
       info_lk_tbl[answer_entry[PW-1:0]]  <= ort_ing_lk_tbl;
       info_lk_idx[answer_entry[PW-1:0]]  <= ort_ing_lk_idx;
     end
@@ -856,6 +912,8 @@ module cs_ing_link #(
       msg_q <= 1'b0;
       keep_q <= 1'b0;
       ret_q <= 1'b0;
+      ret_held_q <= 1'b0;
+      op_link_q <= 1'b0;
       lk_pipe_valid_q <= {LK_STAGES{1'b0}};
       lk_pipe_discard_q <= {LK_STAGES{1'b0}};
       lk_pipe_retry_q <= {LK_STAGES{1'b0}};
@@ -875,6 +933,7 @@ module cs_ing_link #(
       ing_cred_ret_valid <= 1'b0;
       ing_cred_ret_cls <= {CS_CLS_W{1'b0}};
       ing_cred_ret_data <= {CS_FC_DATA_W{1'b0}};
+      ing_cred_ret_held <= 1'b0;
       ing_err_evt <= {CS_EVT_W{1'b0}};
       ing_err_hlog_valid <= 1'b0;
       ing_err_msg_valid <= 1'b0;
@@ -962,12 +1021,15 @@ module cs_ing_link #(
       evt_ecrc_q <= op_sel ? park_take_ecrc : ecrc_err;
       evt_inj_q <= h_inj && !op_sel;
       msg_q <= finish && h[CS_IR_ERRMSG_BIT] && (verdict == V_FORWARD || verdict == V_DROP) && !malformed && !ecrc_err;
-      keep_q <= keep_credit || op_link;
-      ret_q <= return_credit || op_stale;
+      keep_q <= keep_credit;
+      ret_q <= return_credit || op_release;
+      ret_held_q <= op_release;
+      op_link_q <= op_link;
       ing_cred_rx_valid <= keep_q && !void_now;
       ing_cred_rx_cls <= cred_cls_q;
       ing_cred_rx_data <= cred_data_q;
-      ing_cred_ret_valid <= ret_q || (keep_q && void_now);
+      ing_cred_ret_valid <= ret_q || ((keep_q || op_link_q) && void_now);
+      ing_cred_ret_held <= ret_held_q || (op_link_q && void_now);
       ing_cred_ret_cls <= cred_cls_q;
       ing_cred_ret_data <= {{(CS_FC_DATA_W - CS_IR_RCRED_W) {1'b0}}, cred_ret_q};
       ing_err_evt <= evt_out;

@@ -14,11 +14,17 @@ module cs_ing_park #(
     input  wire [ DESC_W-1:0] park_in_desc,
     input  wire [RCRED_W-1:0] park_in_rcred,
     input  wire               park_in_ecrc,
+    input  wire               park_in_path,
+    // the link of the port is down, so every parked TLP outlives its link
+    input  wire               park_link_down,
     input  wire               park_put,
     // a slot leaves, the younger ones move down
     input  wire               park_take,
     input  wire [ SLOT_W-1:0] park_take_slot,
     output wire [COUNT_W-1:0] park_count,
+    // path of the read of each slot, valid below the count
+    output wire [  SLOTS-1:0] park_path,
+    output wire [  SLOTS-1:0] park_kept,
     // retry read
     input  wire [ SLOT_W-1:0] park_retry_slot,
     output wire [   LK_W-1:0] park_retry_hdr,
@@ -34,6 +40,8 @@ module cs_ing_park #(
   reg     [ DESC_W-1:0] desc_q  [0:SLOTS-1];
   reg     [RCRED_W-1:0] rcred_q [0:SLOTS-1];
   reg     [  SLOTS-1:0] ecrc_q;
+  reg     [  SLOTS-1:0] path_q;
+  reg     [  SLOTS-1:0] kept_q;
   reg     [  AGE_W-1:0] age_q   [0:SLOTS-1];
   reg     [COUNT_W-1:0] count_q;
   integer               j;
@@ -56,23 +64,37 @@ module cs_ing_park #(
     end
   end
 
-  // cycles since the park, saturating
+  // cycles since the park, saturating, and the path of the read
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_q <= {COUNT_W{1'b0}};
+      path_q  <= {SLOTS{1'b0}};
+      kept_q  <= {SLOTS{1'b0}};
       for (j = 0; j < SLOTS; j = j + 1) age_q[j] <= {AGE_W{1'b0}};
     end else begin
       count_q <= count_q + {{COUNT_W - 1{1'b0}}, park_put} - {{COUNT_W - 1{1'b0}}, park_take};
       for (j = 0; j < SLOTS; j = j + 1) begin
         if (park_take && j >= park_take_slot) begin
-          if (j + 1 < SLOTS) age_q[j] <= (age_q[j+1] == AGE_LAST) ? AGE_LAST : age_q[j+1] + 1'b1;
-        end else if (count_q == j[COUNT_W-1:0]) age_q[j] <= {AGE_W{1'b0}};
-        else if (age_q[j] != AGE_LAST) age_q[j] <= age_q[j] + 1'b1;
+          if (j + 1 < SLOTS) begin
+            age_q[j]  <= (age_q[j+1] == AGE_LAST) ? AGE_LAST : age_q[j+1] + 1'b1;
+            path_q[j] <= path_q[j+1];
+            kept_q[j] <= kept_q[j+1] || park_link_down;
+          end
+        end else if (count_q == j[COUNT_W-1:0]) begin
+          age_q[j]  <= {AGE_W{1'b0}};
+          path_q[j] <= park_in_path;
+          kept_q[j] <= park_link_down;
+        end else begin
+          if (age_q[j] != AGE_LAST) age_q[j] <= age_q[j] + 1'b1;
+          if (park_link_down) kept_q[j] <= 1'b1;
+        end
       end
     end
   end
 
   assign park_count = count_q;
+  assign park_path = path_q;
+  assign park_kept = kept_q;
   assign park_retry_hdr = desc_q[park_retry_slot][HDR_LSB+:LK_W];
   assign park_retry_final = age_q[park_retry_slot] == AGE_LAST;
   assign park_take_desc = desc_q[park_take_slot];

@@ -44,7 +44,10 @@ module cs_ing_tb;
   wire P``_ing_ort_lk_final; \
   wire P``_ing_ort_park_room; \
   reg  P``_ort_ing_lk_park; \
+  reg  P``_ort_ing_lk_path; \
   reg  P``_fo_ing_discard; \
+  reg  [1:0] P``_fo_ing_park_discard; \
+  wire [1:0] P``_ing_fo_park_path; \
   wire P``_ing_idle; \
   reg  P``_ort_ing_lk_done; \
   reg  P``_ort_ing_lk_hit; \
@@ -82,6 +85,7 @@ module cs_ing_tb;
   wire P``_ing_cred_ret_valid; \
   wire [1:0] P``_ing_cred_ret_cls; \
   wire [11:0] P``_ing_cred_ret_data; \
+  wire P``_ing_cred_ret_held; \
   wire [63:0] P``_ing_err_evt; \
   wire P``_ing_err_hlog_valid; \
   wire [127:0] P``_ing_err_hlog; \
@@ -135,6 +139,7 @@ module cs_ing_tb;
       .ing_ort_lk_final(P``_ing_ort_lk_final), \
       .ing_ort_park_room(P``_ing_ort_park_room), \
       .ort_ing_lk_park(P``_ort_ing_lk_park), \
+      .ort_ing_lk_path(P``_ort_ing_lk_path), \
       .ort_ing_lk_done(P``_ort_ing_lk_done), \
       .ort_ing_lk_hit(P``_ort_ing_lk_hit), \
       .ort_ing_lk_wait(P``_ort_ing_lk_wait), \
@@ -160,6 +165,8 @@ module cs_ing_tb;
       .cfg_br(P``_cfg_br), \
       .cfg_ct_en(P``_cfg_ct_en), \
       .fo_ing_discard(P``_fo_ing_discard), \
+      .fo_ing_park_discard(P``_fo_ing_park_discard), \
+      .ing_fo_park_path(P``_ing_fo_park_path), \
       .cred_ing_lim_valid(P``_cred_ing_lim_valid), \
       .cred_ing_lim_hdr(P``_cred_ing_lim_hdr), \
       .cred_ing_lim_data(P``_cred_ing_lim_data), \
@@ -172,6 +179,7 @@ module cs_ing_tb;
       .ing_cred_ret_valid(P``_ing_cred_ret_valid), \
       .ing_cred_ret_cls(P``_ing_cred_ret_cls), \
       .ing_cred_ret_data(P``_ing_cred_ret_data), \
+      .ing_cred_ret_held(P``_ing_cred_ret_held), \
       .ing_err_evt(P``_ing_err_evt), \
       .ing_err_hlog_valid(P``_ing_err_hlog_valid), \
       .ing_err_hlog(P``_ing_err_hlog), \

@@ -94,11 +94,14 @@ class Tracker:
         self.entries[(rid, tag)] = entry
         self.by_index[index] = entry
 
-    def add_peer(self, rid, tag, remaining):
+    def add_peer(self, rid, tag, remaining, path=None):
         """An upstream entry of a redirected peer read: a part whose byte
-        count is below the remaining count is a later part and is parked."""
+        count is below the remaining count is a later part and is parked.
+        The entry is tracked on the given upstream path, by default this
+        port's own."""
         index = len(self.by_index)
-        entry = dict(peer=True, rem=remaining, held=0, index=index, table=0)
+        path = (PORT if PORT < 2 else 0) if path is None else path
+        entry = dict(peer=True, rem=remaining, held=0, index=index, table=0, path=path)
         self.peer[(rid, tag)] = entry
         self.by_index[index] = entry
 
@@ -112,6 +115,7 @@ class Tracker:
         key = (dword2 >> 16, (dword2 >> 8) & 0xFF)
         if key in self.peer:
             answer = self._answer_peer(key, hdr, cycle, retry, final, room)
+            answer["path"] = self.peer[key]["path"]
         else:
             answer = self._answer(hdr, table, upalso)
             answer["park"] = 0
@@ -222,6 +226,7 @@ class Env:
         self.errmsgs = []
         self.cred_returns = []
         self.cred_keeps = []
+        self.cred_releases = []
         self.cells = {}
         self.next_cell = 0
         self.req_prev = [0] * NW
@@ -286,7 +291,9 @@ class Env:
         d.ort_ing_lk_hit.value = 0
         d.ort_ing_lk_wait.value = 0
         d.ort_ing_lk_park.value = 0
+        d.ort_ing_lk_path.value = 0
         d.fo_ing_discard.value = 0
+        d.fo_ing_park_discard.value = 0
         d.ort_ing_lk_tbl.value = 0
         d.ort_ing_lk_idx.value = 0
         d.ort_ing_lk_last.value = 0
@@ -364,6 +371,7 @@ class Env:
                 d.ort_ing_lk_hit.value = answer["hit"]
                 d.ort_ing_lk_wait.value = answer["wait"]
                 d.ort_ing_lk_park.value = answer["park"]
+                d.ort_ing_lk_path.value = answer.get("path", 0)
                 d.ort_ing_lk_tbl.value = answer["tbl"]
                 d.ort_ing_lk_idx.value = answer["idx"]
             else:
@@ -500,6 +508,8 @@ class Env:
             self.cred_keeps.append((int(d.ing_cred_rx_cls.value), int(d.ing_cred_rx_data.value)))
         if int(d.ing_cred_ret_valid.value):
             self.cred_returns.append((int(d.ing_cred_ret_cls.value), int(d.ing_cred_ret_data.value)))
+            if int(d.ing_cred_ret_held.value):
+                self.cred_releases.append((int(d.ing_cred_ret_cls.value), int(d.ing_cred_ret_data.value)))
 
     def follow_ct(self, bus):
         """Follow the open-tlp bus like a cut-through egress."""
@@ -646,12 +656,18 @@ class Env:
             want_credits = [(dec.cls, m.credits_of(tlp)) for tlp, dec in zip(self.accepted, decisions)
                             if not tlp.inj and dec.action in ("drop", "ur", "ca")
                             and not (dec.events & {m.EVT_RX_OVERFLOW})]
-            # a parked TLP reports its credits when it leaves, out of arrival order
+            # A parked TLP is reported kept when it is parked, and one that
+            # is dropped later returns those credits as held ones, out of
+            # arrival order. Only the net outcome is compared.
             same = (lambda a, b: sorted(a) == sorted(b)) if self.tracker.parks else (lambda a, b: a == b)
             assert same(self.cred_returns, want_credits), "credit returns of dropped tlps"
             want_keeps = [(dec.cls, m.credits_of(tlp)) for tlp, dec in zip(self.accepted, decisions)
                           if not tlp.inj and dec.action == "fwd"]
-            assert same(self.cred_keeps, want_keeps), "credits of kept tlps"
+            keeps = list(self.cred_keeps)
+            for item in self.cred_releases:
+                assert item in keeps, f"held credits {item} returned without a keep"
+                keeps.remove(item)
+            assert same(keeps, want_keeps), "credits of kept tlps"
         assert not closes, f"unexpected closes {len(closes)}"
         assert not drops, f"unexpected drops {len(drops)}"
         assert not events, f"unexpected events {[hex(e[0]) for e in events]}"
@@ -1372,12 +1388,29 @@ async def test_park_full(dut):
     assert waits, "the fifth part never waited"
 
 
+def discard_path(env, path, on):
+    """The failover engine's discard of one upstream path, which is this
+    port's own discard as well when it is this port's path."""
+    # kept here, because a value written in this cycle does not read back yet
+    mask = getattr(env, "discard_mask", 0)
+    mask = mask | (1 << path) if on else mask & ~(1 << path)
+    env.discard_mask = mask
+    env.dut.fo_ing_park_discard.value = mask
+    env.dut.fo_ing_discard.value = (mask >> PORT) & 1
+
+
+def link_down(env, down):
+    """DL-down of this port, as the credit manager shows it."""
+    env.dut.cred_ing_rx_clr.value = int(down)
+
+
 @ing_test
 async def test_park_discard(dut):
-    """Parked parts keep the ingress from reporting idle. When the failover
-    engine discards the dead port's TLPs, the parked parts are dropped
-    without an event or a credit report and their cells freed, and the
-    ingress is then idle."""
+    """Parked parts whose reads are tracked on this port's own path keep the
+    ingress from reporting idle. When the failover engine discards the dead
+    port's TLPs, they are dropped without an event, their cells are freed,
+    and the credits reported kept at the park are returned as held ones.
+    The ingress is then idle."""
     if PORT >= 2:
         return
     env = Env(dut, 33, gnt_rate=1.0, ready_rate=1.0, valid_rate=1.0)
@@ -1388,14 +1421,112 @@ async def test_park_discard(dut):
     await cycles(env, 200)
     assert env.tracker.parks == 2
     assert int(dut.ing_idle.value) == 0, "idle with parked parts"
+    assert int(dut.ing_fo_park_path.value) == 1 << PORT
     assert not env.links and not env.drops
-    dut.fo_ing_discard.value = 1
+    assert len(env.cred_keeps) == 2, f"keeps at the park {env.cred_keeps}"
+    discard_path(env, PORT, True)
     await cycles(env, 40)
     assert int(dut.ing_idle.value) == 1, "parked parts left after the discard"
-    dut.fo_ing_discard.value = 0
+    assert int(dut.ing_fo_park_path.value) == 0
+    discard_path(env, PORT, False)
     assert not env.links, "a discarded part was linked"
     assert [drop["ncell"] for drop in env.drops] == [1, 1], f"drops {env.drops}"
-    assert not env.events and not env.cred_returns and not env.cred_keeps
+    assert not env.events
+    assert sorted(env.cred_releases) == sorted(env.cred_keeps) == sorted(env.cred_returns)
+    assert not env.tracker.errors and not env.tracker.holds
+
+
+@ing_test
+async def test_park_kept(dut):
+    """Later parts parked at this port whose read is tracked on the other
+    upstream path survive the discard of this port beside a dropped part of
+    a read on this port's own path. They do not hold this port's idle but
+    the other path's drain, stay parked through the return of this port's
+    link, and reach the requester in address order once the earlier part
+    has left, with no credits returned for them."""
+    if PORT >= 2:
+        return
+    other = 1 - PORT
+    env = Env(dut, 34, gnt_rate=1.0, ready_rate=1.0, valid_rate=1.0)
+    await env.start()
+    env.tracker.add_peer(0x0200, 8, 192, path=other)
+    env.tracker.add_peer(0x0203, 9, 128)
+    kept = peer_parts(0x0200, 8, 192, 3)[1:]
+    dead = peer_parts(0x0203, 9, 128, 2)[1]
+    for tlp in kept + [dead]:
+        env.queue(tlp)
+    await cycles(env, 200)
+    assert env.tracker.parks == 3
+    assert int(dut.ing_fo_park_path.value) == 1 << PORT, "parts of a live port hold the other path"
+    assert int(dut.ing_idle.value) == 0
+    link_down(env, True)
+    await cycles(env, 4)
+    assert int(dut.ing_fo_park_path.value) == 3
+    discard_path(env, PORT, True)
+    await cycles(env, 60)
+    assert int(dut.ing_idle.value) == 1, "kept parts hold the dead port's idle"
+    assert int(dut.ing_fo_park_path.value) == 1 << other, "kept parts not held for the other path"
+    assert [drop["ncell"] for drop in env.drops] == [1], f"drops {env.drops}"
+    assert env.cred_releases == [env.cred_keeps[2]], f"releases {env.cred_releases}"
+    discard_path(env, PORT, False)
+    link_down(env, False)
+    await cycles(env, 300)
+    assert not env.links, "a kept part left before its earlier part"
+    retried = len(env.tracker.retries)
+    link_down(env, True)
+    discard_path(env, PORT, True)
+    env.tracker.peer[(0x0200, 8)]["rem"] = 128
+    await cycles(env, 100)
+    discard_path(env, PORT, False)
+    link_down(env, False)
+    await env.drain()
+    at = link_cycles(env)
+    dut._log.info(f"links at {at}, retries {retried} before the earlier part left")
+    assert at[0] is not None and at[1] is not None and at[0] < at[1], f"link order {at}"
+    assert at[2] is None
+    assert env.tracker.peer[(0x0200, 8)]["rem"] is None, "the read did not complete"
+    assert int(dut.ing_fo_park_path.value) == 0
+    assert len(env.cred_keeps) == 3 and len(env.cred_releases) == 1
+    assert not env.events
+    assert not env.tracker.errors and not env.tracker.holds
+
+
+@ing_test
+async def test_park_path_discarded(dut):
+    """A part parked at this port while its link is up, whose read is
+    tracked on the other path, is left alone by that path's discard. Once
+    this port's link has gone down and the part has been kept across its
+    discard, it is dropped quietly at the next discard of the other path,
+    and is never linked afterwards, even when its retry would hit."""
+    if PORT >= 2:
+        return
+    other = 1 - PORT
+    env = Env(dut, 35, gnt_rate=1.0, ready_rate=1.0, valid_rate=1.0)
+    await env.start()
+    env.tracker.add_peer(0x0200, 11, 128, path=other)
+    env.queue(peer_parts(0x0200, 11, 128, 2)[1])
+    await cycles(env, 200)
+    assert int(dut.ing_fo_park_path.value) == 0
+    discard_path(env, other, True)
+    await cycles(env, 60)
+    discard_path(env, other, False)
+    assert not env.drops and env.tracker.parks == 1, "a part of a live port dropped by the other path"
+    link_down(env, True)
+    discard_path(env, PORT, True)
+    await cycles(env, 60)
+    assert not env.drops and int(dut.ing_fo_park_path.value) == 1 << other
+    discard_path(env, other, True)
+    env.tracker.peer[(0x0200, 11)]["rem"] = 64
+    await cycles(env, 60)
+    assert int(dut.ing_fo_park_path.value) == 0, "part left in its slot"
+    discard_path(env, other, False)
+    discard_path(env, PORT, False)
+    link_down(env, False)
+    await cycles(env, 100)
+    assert not env.links, "a part of a discarded path was linked"
+    assert [drop["ncell"] for drop in env.drops] == [1]
+    assert env.cred_releases == env.cred_keeps and len(env.cred_keeps) == 1
+    assert not env.events
     assert not env.tracker.errors and not env.tracker.holds
 
 
