@@ -133,8 +133,19 @@ Targets not met
        crossbar into a queue's candidate (``voq_xb_cand``, -343 ps), which
        needs a registered request in the crossbar, and the ingress's ready
        into the data link layer's receive buffer (``rxb_win_q``, -331 ps).
-       doc/synthesis.rst gives the run. On the final RTL every unit meets
-       2.5 ns alone, the crossbar with the least to spare (16 ps).
+       doc/synthesis.rst gives the run. On the final RTL every unit but the
+       slot ingress meets 2.5 ns alone, the crossbar with the least to spare
+       (16 ps).
+   * - every unit meets 2.5 ns at the slow corner alone (``make
+       synth-unit``)
+     - slot ingress -20.9 ps (path report), 11 ps to spare in the layout
+       estimate, on the RTL of ``efef86a``
+     - The room check of the ingress's link decision, from
+       ``u_link.head_cls_q`` to ``u_link.g_room[0].data_left_q``, is 35
+       cells deep and ends in a carry chain (doc/synthesis.rst, Unit
+       timing). Its logic is the same as in the runs at ``36bde69``
+       (-21.4 ps) and ``369e644`` (+20.3 ps), so the figure swings with
+       the synthesis of the rest of the unit.
 
 Failing tests
 -------------
@@ -315,11 +326,11 @@ Weaknesses
        ends, and an earlier part behind it on the same port passes it only
        once it has been parked, so a read whose earlier part waits behind a
        full park completes only if a slot frees before the bound. A later
-       part parked or waiting at an upstream port that goes DL-down is
-       discarded with the port's other TLPs when the failover run stops
-       waiting for the ingress. When its read is tracked on the surviving
-       path, nothing re-issues the read, and it ends by the requester's
-       Completion Timeout. A later part that is still parked or waiting when its requester gives the read
+       part waiting at a full park of an upstream port that goes DL-down, or
+       answered park and not yet parked, is discarded with the port's other
+       TLPs when the failover run stops waiting for the ingress. When its
+       read is tracked on the surviving path, nothing re-issues the read, and
+       it ends by the requester's Completion Timeout. A later part that is still parked or waiting when its requester gives the read
        up and uses the tag again meets the new request's entry and can pass
        as a part of it. In the same way a late part of the first copy of a
        re-issued peer read waits like a later part of the re-issue's answer,

@@ -167,8 +167,9 @@ space, error unit, data link layer, both egress variants, ingress and ordering
 queues were run on 23 December 2026 between 01:01 and 01:28 UTC, on commit
 ``fa97cd4``, whose RTL of those units is that of ``36bde69``, while one or two
 layout runs and simulation shared the machine. The rows of the tracker and
-both ingress variants were run on 23 December 2026 between 07:54 and 08:02
-UTC on the RTL of ``369e644``, beside unit simulations. The other rows were run on commit ``b09a8c2``, and the RTL
+both ingress variants were run on 23 December 2026 between 08:48 and 09:09
+UTC on the RTL of ``efef86a``, with the default thread count and beside unit
+and top-level simulations. The other rows were run on commit ``b09a8c2``, and the RTL
 of those units and the constraints that they use have not changed since.
 
 ===============  ========================================  =========  =======  =======  =====  ========  =====  ====  ======
@@ -186,11 +187,11 @@ xbar             ``UNIT=xbar``                                45,602      275   
 dll              ``UNIT=dll``                                 66,605    8,295    9,612     69        52     32  12.5     344
 egr              ``UNIT=egr``                                 85,790   17,592   12,189    143        64     29  24.5     575
 egr, upstream    ``UNIT=egr SYNTH_PARAMS=PORT=0``            107,904   22,460   15,369     32       119     32  12.5     398
-ing              ``UNIT=ing``                                 48,354   10,693    7,246     20        13     35  17.0     299
-ing, upstream    ``UNIT=ing SYNTH_PARAMS=PORT=0``             81,684   17,340   12,347    215        49     31  33.2     450
+ing              ``UNIT=ing``                                 48,298   10,693    7,244    -21        11     35  37.4     373
+ing, upstream    ``UNIT=ing SYNTH_PARAMS=PORT=0``             81,977   17,360   12,406     95        83     36  60.0     618
 sbuf             ``UNIT=sbuf``                               382,761   13,113   50,725     26        74     23  99.0   1,509
 voq              ``UNIT=voq``                                350,943   23,320   46,746     38        45     25  47.2   1,736
-ort              ``UNIT=ort``                              1,077,461  135,304  146,387    120        68     11   420   2,983
+ort              ``UNIT=ort``                              1,081,426  135,306  146,937    138        38     48   567   3,735
 cs_secded64_enc  ``UNIT=common UNIT_TOP=cs_secded64_enc``         92        0       17    719       499      6   0.3      62
 cs_secded64_dec  ``UNIT=common UNIT_TOP=cs_secded64_dec``        277        0       38    434       241     11   0.4      65
 ===============  ========================================  =========  =======  =======  =====  ========  =====  ====  ======
@@ -207,17 +208,20 @@ run of its own.
 Unit timing
 -----------
 
-Every unit meets 2,500 ps at the slow corner in its own run. The crossbar has
-the least to spare, 16 ps on the path from ``egr_xb_req_src`` into
-``xb_voq_req_cls``, and the slot ingress 20.3 ps on its room check, from the
-head TLP's class register (``u_link.head_cls_q[0]``) into bit 11 of the data
-credit count (``u_link.g_room[1].data_left_q``), 35 cells deep and ending in
-a carry chain. That path missed the clock by 21.4 ps at ``36bde69``, and its
-logic has not changed since, so its margin is within the variation of
-synthesis from run to run. The
-upstream ingress, with its park slots, meets the clock by 215 ps, and the
-tracker by 120 ps on the close of a slot ingress into its hold queue
-(``g_pend[2].void_q``).
+Every unit but the slot ingress meets 2,500 ps at the slow corner in its own
+run. The crossbar has the least to spare, 16 ps on the path from
+``egr_xb_req_src`` into ``xb_voq_req_cls``. The slot ingress misses the clock
+by 20.9 ps on its room check, from the head TLP's class register
+(``u_link.head_cls_q[0]``) into bit 10 of the data credit count
+(``u_link.g_room[0].data_left_q``), 35 cells deep and ending in a carry chain,
+and meets it by 11 ps in the layout estimate. The same path met the clock by
+20.3 ps at ``369e644`` and missed it by 21.4 ps at ``36bde69``. Its logic is
+the same in all three, because the park slots and their paths exist in the
+upstream variant only, so the swing is the variation of synthesis from run
+to run. The upstream ingress, with its park slots, meets the clock by 95 ps
+on the same room check, and the tracker by 138 ps on the
+shared lookup port's compare into an upstream entry's lock
+(``u_up.tbl_lock_q``), 48 cells deep.
 
 The worst path of each large unit, from the runs above:
 
@@ -225,14 +229,14 @@ The worst path of each large unit, from the runs above:
 unit       worst path                                                        slack   depth
                                                                              (ps)
 =========  ================================================================  ======  =====
+ing        ``u_link.head_cls_q`` to ``u_link.g_room[0].data_left_q``            -21     35
 xbar       ``egr_xb_req_src`` to ``xb_voq_req_cls``                              16     26
-ing        ``u_link.head_cls_q`` to ``u_link.g_room[1].data_left_q``             20     35
 cont       ``dll_cont_active`` to ``g_slot[0].u_synth.synth_inj_hdr``            22     29
 sbuf       ``u_alloc.home_q`` to ``u_alloc.free_map_q``                          26     23
 egr (up)   ``xb_egr_cand`` to ``u_arb.data_room_chg_q``                          32     32
 voq        ``xb_voq_req_tgt`` to ``voq_xb_cand_dcred``                           38     25
 dll        ``u_rply.rs_rot_q`` to ``u_rply.cur_next_start_q``                    69     32
-ort        ``ing_ort_cl_valid`` to ``g_pend[2].void_q``                         120     11
+ort        ``sh_key_p1`` to ``u_up.tbl_lock_q``                                 138     48
 egr        ``xb_egr_cand`` to ``u_arb.data_room_chg_q``                         143     29
 credit     ``dll_cred_dl_active`` to ``g_port[3].u_link.data_avail_q``          179     23
 =========  ================================================================  ======  =====
