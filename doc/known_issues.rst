@@ -139,12 +139,12 @@ Targets not met
    * - every unit meets 2.5 ns at the slow corner alone (``make
        synth-unit``)
      - slot ingress -20.9 ps (path report), 11 ps to spare in the layout
-       estimate, on the RTL of ``efef86a``
+       estimate, on the RTL of ``edf7ff9``
      - The room check of the ingress's link decision, from
        ``u_link.head_cls_q`` to ``u_link.g_room[0].data_left_q``, is 35
        cells deep and ends in a carry chain (doc/synthesis.rst, Unit
        timing). Its logic is the same as in the runs at ``36bde69``
-       (-21.4 ps) and ``369e644`` (+20.3 ps), so the figure swings with
+       (-21.4 ps) and ``c191f4b`` (+20.3 ps), so the figure swings with
        the synthesis of the rest of the unit.
 
 Failing tests

@@ -162,14 +162,16 @@ Each unit was synthesized by ``make synth-unit`` with the arguments given and
 standard cells alone. Depth counts the cells of the worst path, the launching
 flip-flop excluded. The time is the wall time of synthesis with its reports
 and the memory its peak resident size, both from the run record
-(``run.json``). The rows of the APB port, failover engine, configuration
-space, error unit, data link layer, both egress variants, ingress and ordering
-queues were run on 23 December 2026 between 01:01 and 01:28 UTC, on commit
-``fa97cd4``, whose RTL of those units is that of ``36bde69``, while one or two
-layout runs and simulation shared the machine. The rows of the tracker and
-both ingress variants were run on 23 December 2026 between 08:48 and 09:09
-UTC on the RTL of ``efef86a``, with the default thread count and beside unit
-and top-level simulations. The other rows were run on commit ``b09a8c2``, and the RTL
+(``run.json``). The rows of the APB port, configuration space, error unit,
+both egress variants and ordering queues were run on 23 December 2026 between
+01:01 and 01:28 UTC, on commit ``fa97cd4``, whose RTL of those units is that
+of ``36bde69``, while one or two layout runs and simulation shared the
+machine. The rows of the failover engine and the data link layer were run at
+07:22 UTC on commit ``aabc27d``, and that of the credit manager at 09:35 UTC
+on ``8f6b182``, each holding the unit's current RTL, beside layout runs and
+simulations. The rows of the tracker and both ingress variants were run on
+23 December 2026 between 08:48 and 09:09 UTC on the RTL of ``edf7ff9``, with
+the default thread count and beside unit and top-level simulations. The other rows were run on commit ``b09a8c2``, and the RTL
 of those units and the constraints that they use have not changed since.
 
 ===============  ========================================  =========  =======  =======  =====  ========  =====  ====  ======
@@ -178,13 +180,13 @@ unit             arguments                                 cells      flops    a
 ===============  ========================================  =========  =======  =======  =====  ========  =====  ====  ======
 apb              ``UNIT=apb``                                    592      197       94  1,220     1,305      4   0.1      68
 hp               ``UNIT=hp``                                   4,021      897      616  1,200     1,225     17   0.8      77
-fover            ``UNIT=fover``                               14,751    3,434    2,072    200       110     10   1.5     131
+fover            ``UNIT=fover``                               14,846    3,439    2,080    169         2     16   4.3     133
 cont             ``UNIT=cont``                                 4,845      738      625     22       176     29   1.9     100
 cfg              ``UNIT=cfg``                                 15,524    3,792    2,446    715       684     10   2.1     134
 err              ``UNIT=err``                                 18,096    5,213    3,196    502       530     38   1.6     152
-credit           ``UNIT=credit``                              39,221    6,111    5,802    179        25     23   8.5     227
+credit           ``UNIT=credit``                              40,647    6,501    6,120    135        61     25   8.2     208
 xbar             ``UNIT=xbar``                                45,602      275    6,150     16         1     26   9.6     314
-dll              ``UNIT=dll``                                 66,605    8,295    9,612     69        52     32  12.5     344
+dll              ``UNIT=dll``                                 67,184    8,295    9,670     96        82     33  32.3     329
 egr              ``UNIT=egr``                                 85,790   17,592   12,189    143        64     29  24.5     575
 egr, upstream    ``UNIT=egr SYNTH_PARAMS=PORT=0``            107,904   22,460   15,369     32       119     32  12.5     398
 ing              ``UNIT=ing``                                 48,298   10,693    7,244    -21        11     35  37.4     373
@@ -215,7 +217,7 @@ by 20.9 ps on its room check, from the head TLP's class register
 (``u_link.head_cls_q[0]``) into bit 10 of the data credit count
 (``u_link.g_room[0].data_left_q``), 35 cells deep and ending in a carry chain,
 and meets it by 11 ps in the layout estimate. The same path met the clock by
-20.3 ps at ``369e644`` and missed it by 21.4 ps at ``36bde69``. Its logic is
+20.3 ps at ``c191f4b`` and missed it by 21.4 ps at ``36bde69``. Its logic is
 the same in all three, because the park slots and their paths exist in the
 upstream variant only, so the swing is the variation of synthesis from run
 to run. The upstream ingress, with its park slots, meets the clock by 95 ps
@@ -235,10 +237,10 @@ cont       ``dll_cont_active`` to ``g_slot[0].u_synth.synth_inj_hdr``           
 sbuf       ``u_alloc.home_q`` to ``u_alloc.free_map_q``                          26     23
 egr (up)   ``xb_egr_cand`` to ``u_arb.data_room_chg_q``                          32     32
 voq        ``xb_voq_req_tgt`` to ``voq_xb_cand_dcred``                           38     25
-dll        ``u_rply.rs_rot_q`` to ``u_rply.cur_next_start_q``                    69     32
+dll        ``u_rply.rs_rot_q`` to ``u_rply.pfq_poison_q``                        96     33
 ort        ``sh_key_p1`` to ``u_up.tbl_lock_q``                                 138     48
 egr        ``xb_egr_cand`` to ``u_arb.data_room_chg_q``                         143     29
-credit     ``dll_cred_dl_active`` to ``g_port[3].u_link.data_avail_q``          179     23
+credit     ``dll_cred_dl_active`` to ``g_port[8].u_link.data_avail_q``          135     25
 =========  ================================================================  ======  =====
 
 The ingress keeps the class, credits and injection flag of its head TLP in

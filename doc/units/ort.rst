@@ -725,25 +725,24 @@ its requester reuses the tag.
 Timing
 ------
 
-Synthesis of the unit (``make synth-unit UNIT=ort SYNTH_THREADS=2``, RTL of
-commit ``7d2ec43``) at the slow corner meets the 2.5 ns clock by 119.5 ps in
-its path report (1,077,461 cells, 135,304 of them registers, 146,387 um2). The
-estimate of the layout (wires, clock tree and port buffers) leaves 68 ps. The
-worst paths of the path report are listed below.
+Synthesis of the unit (``make synth-unit UNIT=ort``, RTL of commit
+``edf7ff9``) at the slow corner meets the 2.5 ns clock by 137.9 ps in its path
+report (1,081,426 cells, 135,306 of them registers, 146,937 um2). The estimate
+of the layout (wires, clock tree and port buffers) leaves 38 ps. The worst
+paths of the path report are listed below.
 
 ==============================  ======================  ==========  =====
 from                            to                      slack (ps)  depth
 ==============================  ======================  ==========  =====
-``ing_ort_cl_valid`` (input)    ``g_pend[2].void_q``         119.5     11
-``lk_hdr_p1``                   ``u_up.tbl_lock_q``          124.7     28
-``ing_ort_cl_valid`` (input)    ``g_pend[2].sec_q``          126.8     11
+``sh_key_p1``                   ``u_up.tbl_lock_q``          137.9     48
+``lk_hdr_p1``                   ``u_up.tbl_lock_q``          141.1     32
+``lk_hdr_p1``                   ``stale_count_q``            161.0     45
 ==============================  ======================  ==========  =====
 
-The first and third are a close of an ingress reaching a hold of its queue in
-the same cycle, and the second is the longest path between registers, from
-UP0's registered lookup header into the lock flags of the upstream table. The layout
-of the whole unit misses the clock by far more (doc/synthesis.rst, Layout
-results).
+The first is the shared compare port's registered key into the lock flags of
+the upstream table, the second UP0's registered lookup header into the same
+flags, and the third a registered lookup header into the stale count. The
+layout of the whole unit is given in doc/synthesis.rst (Layout results).
 
 A rollback and a supersede reach the path count from registered one-hot
 vectors of their entries, because a decode of the registered index in front
