@@ -150,7 +150,13 @@ Targets not met
 Failing tests
 -------------
 
-No test fails on the current RTL, and ``KNOWN_FAILING`` is empty.
+Two top-level tests fail on the current RTL and are in ``KNOWN_FAILING``:
+``failover_returned_dies_in_copies_same_returns`` and
+``failover_returned_dies_in_own_held_same_returns``. In both, a path that came
+back while both paths were down goes down again before its own transfer has
+ended and then returns once more while the other path is still down. It never
+reaches DL_Active, because a split path is never resumed (cs_fover, below),
+and upstream traffic stays held until the other path returns.
 
 Registered boundaries
 ---------------------
