@@ -2,13 +2,13 @@ import cocotb
 
 from model.switch import PEER_PARK_SLOTS, PEER_WAIT_CYCLES
 from model.tlp import make_mem_read
-from top.scenario import REFERENCE, bar_address, bring_up
+from top.scenario import REFERENCE, bar_address
 from top.top_failover import kill
 from top.top_failover_corners import move
 from top.top_failover_deaths import drain_timeouts
 from top.top_split_reflected import (COMPLETER_SLOT, HOST_DELAY, PART_BYTES, PROMPT_DROP, REQUESTER_SLOT,
-                                     SplitPeerRead, WriteBehind, every_part_in_order, finish, idle_engine,
-                                     redirect_peers, stale_count)
+                                     SplitPeerRead, WriteBehind, bring_up_redirected, every_part_in_order, finish,
+                                     idle_engine, stale_count)
 
 READ_SLOT = 2
 HOST_TAG = 0xE5
@@ -51,8 +51,7 @@ async def reflected_split_park_full(dut):
     write behind them passes, and the fifth stops UP1's ingress with the
     second write behind it. Once the host turns the first part down on UP0,
     all six reach slot 0 in address order and the second write leaves."""
-    env = await bring_up(dut, "reflected_split_park_full", modules=[0, 1, 2, 3])
-    await redirect_peers(env)
+    env = await bring_up_redirected(dut, "reflected_split_park_full")
     stale_before = await stale_count(env)
     split, port = await moved_split(env, 6, keep=set(range(6)))
     passing = WriteBehind(env, split, port, name="passing write out")
@@ -89,8 +88,7 @@ async def reflected_split_park_passing(dut):
     both reach their slots within 200 cycles, long before the part goes on.
     The host turns the first part down on UP0 600 cycles later, and slot 0
     receives both parts in address order."""
-    env = await bring_up(dut, "reflected_split_park_passing", modules=[0, 1, 2, 3])
-    await redirect_peers(env)
+    env = await bring_up_redirected(dut, "reflected_split_park_passing")
     stale_before = await stale_count(env)
     split, port = await moved_split(env, 2, keep={0, 1})
     write = WriteBehind(env, split, port)
@@ -125,9 +123,8 @@ async def reflected_split_park_dl_down(dut):
     15:8 count once) and they are discarded. The walk re-issues the read on
     UP0 for all 192 bytes, and slot 3's one-part answer to the re-issue
     alone completes slot 0's read."""
-    env = await bring_up(dut, "reflected_split_park_dl_down", modules=[0, 1, 2, 3],
-                         active_active=True, affinity=1 << REQUESTER_SLOT)
-    await redirect_peers(env)
+    env = await bring_up_redirected(dut, "reflected_split_park_dl_down", active_active=True,
+                                    affinity=1 << REQUESTER_SLOT)
     stale_before = await stale_count(env)
     split, port = await moved_split(env, 3, keep={0})
     await split.wait_arrived(1, 2)
@@ -150,11 +147,7 @@ async def reflected_split_park_dl_down(dut):
     await idle_engine(env, f"the failover from {port}")
     await env.cycles(PEER_WAIT_CYCLES // 2)
     split.report()
-    counts = [tlp.byte_count for _, tlp in split.at_requester]
-    received = b"".join(tlp.payload for _, tlp in split.at_requester)
-    if counts != [split.total] or received != split.data:
-        problems.append(f"slot 0 received Byte Counts {counts} and {len(received)} bytes, expected the "
-                        f"re-issue's answer alone")
+    problems += split.reissue_problems()
     if await stale_count(env) != stale_before:
         problems.append("STALE_CNT counted the discarded parts")
     await finish(env, split, problems)
@@ -169,8 +162,7 @@ async def reflected_split_park_dl_down_live_read(dut):
     re-issues it. The host turns the first part down on UP0 600 cycles
     later, and slot 0 must still receive its 128 bytes once, in address
     order."""
-    env = await bring_up(dut, "reflected_split_park_dl_down_live_read", modules=[0, 1, 2, 3])
-    await redirect_peers(env)
+    env = await bring_up_redirected(dut, "reflected_split_park_dl_down_live_read")
     split, port = await moved_split(env, 2, keep={0})
     await split.wait_arrived(1)
     await env.cycles(100)

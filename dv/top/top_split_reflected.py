@@ -6,7 +6,6 @@ from model.tlp import Tlp, bdf, make_completion, make_mem_read, make_mem_write
 from top.scenario import CT_ALL, REFERENCE, bar_address, bring_up
 from top.top_failover import FO_BUSY, VSEC_FO_STS, kill
 from top.top_failover_corners import move
-from top.top_failover_deaths import drain_timeouts
 
 VSEC_STALE_CNT = VSEC + 0x118
 REQUESTER_SLOT = 0
@@ -14,7 +13,6 @@ COMPLETER_SLOT = 3
 WRITE_SLOT = 1
 FUNCTION = 4
 TAG = 2
-READ_BYTES = 128
 PART_BYTES = 64
 # cycles the host keeps the earlier part after the later one has come back
 HOST_DELAY = 600
@@ -70,6 +68,12 @@ async def redirect_peers(env):
         await env.rc.config_write_dword(env.rc_dsp_id(slot), ACS_CONTROL, (ACS_RR | ACS_CR) << 16)
 
 
+async def bring_up_redirected(dut, name, **options):
+    env = await bring_up(dut, name, modules=[0, 1, 2, 3], **options)
+    await redirect_peers(env)
+    return env
+
+
 async def failback(env, port="UP0"):
     env.revive(port)
     await env.links_active([port], limit=20000)
@@ -82,6 +86,12 @@ async def idle_engine(env, what):
         if not await env.apb_read(0, VSEC_FO_STS) & FO_BUSY:
             return
     raise AssertionError(f"{what} never finished")
+
+
+async def fail_over_to_up1(env, slot):
+    await kill(env, "UP0")
+    await env.wait_for(lambda: env.model.bound_path(f"DS{slot}") == 1, 4000, f"slot {slot} on UP1")
+    await idle_engine(env, "the failover to UP1")
 
 
 class SplitPeerRead:
@@ -247,6 +257,15 @@ class SplitPeerRead:
                     f"{len(received)} bytes, expected {wanted} in address order"]
         return []
 
+    def reissue_problems(self):
+        """The answer to the re-issue must have completed the read alone."""
+        counts = [tlp.byte_count for _, tlp in self.at_requester]
+        received = b"".join(tlp.payload for _, tlp in self.at_requester)
+        if counts != [self.total] or received != self.data:
+            return [f"slot 0 received Byte Counts {counts} and {len(received)} bytes, expected the "
+                    f"re-issue's answer alone"]
+        return []
+
     def end_outstanding(self):
         """The part that the switch dropped leaves the read outstanding, and
         the requester's Completion Timeout ends it."""
@@ -258,6 +277,24 @@ async def finish(env, split, problems):
     await env.drain(limit=20000)
     problems = problems + env.finish()
     assert not problems, f"{env.name}: " + "\n  ".join(problems[:20])
+
+
+async def first_part_last(split, between):
+    """The completer sends the first part, which the host keeps, then the
+    others after `between`, and the host turns the first down once the
+    others are back at the switch."""
+    later = range(1, len(split.parts))
+    await split.send(0)
+    await between
+    await split.send(*later)
+    await split.wait_arrived(*later)
+    await split.env.cycles(HOST_DELAY)
+    split.give_back(0)
+
+
+def path_problems(split, expected, what="the parts"):
+    ports = [split.up[index][0] for index in (0, 1)]
+    return [] if ports == expected else [f"{what} went up on {ports}"]
 
 
 async def every_part_in_order(env, split, stale_before, problems=()):
@@ -281,8 +318,7 @@ async def reflected_split_completion_across_return(dut):
     back there and comes straight back down. The host turns the first part
     down on UP1 600 cycles later. Slot 0 must receive both parts, in
     address order."""
-    env = await bring_up(dut, "reflected_split_completion_across_return", modules=[0, 1, 2, 3])
-    await redirect_peers(env)
+    env = await bring_up_redirected(dut, "reflected_split_completion_across_return")
     split = SplitPeerRead(env, [PART_BYTES, PART_BYTES], keep={0})
     split.install()
     await kill(env, "UP0")
@@ -292,20 +328,14 @@ async def reflected_split_completion_across_return(dut):
     stale_before = await stale_count(env)
 
     await split.issue()
-    await split.send(0)
-    await failback(env)
-    await split.send(1)
-    await split.wait_arrived(1)
-    await env.cycles(HOST_DELAY)
-    split.give_back(0)
+    await first_part_last(split, failback(env))
     await every_part_in_order(env, split, stale_before)
 
 
 async def across_move(dut, name, active_active, affinity, part=PART_BYTES, cut_through=False):
     """The service processor moves slot 3 to the other path between the
     parts of slot 0's read."""
-    env = await bring_up(dut, name, modules=[0, 1, 2, 3], active_active=active_active, affinity=affinity)
-    await redirect_peers(env)
+    env = await bring_up_redirected(dut, name, active_active=active_active, affinity=affinity)
     if cut_through:
         await env.set_cut_through(CT_ALL)
     split = SplitPeerRead(env, [part, part], keep={0})
@@ -314,16 +344,8 @@ async def across_move(dut, name, active_active, affinity, part=PART_BYTES, cut_t
     first_path = env.model.bound_path(f"DS{COMPLETER_SLOT}")
 
     await split.issue()
-    await split.send(0)
-    await move(env, COMPLETER_SLOT, 1 - first_path)
-    await split.send(1)
-    await split.wait_arrived(1)
-    await env.cycles(HOST_DELAY)
-    split.give_back(0)
-    problems = []
-    ports = [split.up[index][0] for index in (0, 1)]
-    if ports != [f"UP{first_path}", f"UP{1 - first_path}"]:
-        problems.append(f"the parts went up on {ports}")
+    await first_part_last(split, move(env, COMPLETER_SLOT, 1 - first_path))
+    problems = path_problems(split, [f"UP{first_path}", f"UP{1 - first_path}"])
     await every_part_in_order(env, split, stale_before, problems)
 
 
@@ -361,28 +383,16 @@ async def reflected_split_across_failback_active(dut):
     the failback takes slot 3 back to UP0, and the second part goes up there
     and comes straight back down. The first part follows on UP1 600 cycles
     later, and slot 0 must receive both in address order."""
-    env = await bring_up(dut, "reflected_split_across_failback_active", modules=[0, 1, 2, 3],
-                         active_active=True, affinity=1 << REQUESTER_SLOT)
-    await redirect_peers(env)
+    env = await bring_up_redirected(dut, "reflected_split_across_failback_active", active_active=True,
+                                    affinity=1 << REQUESTER_SLOT)
     split = SplitPeerRead(env, [PART_BYTES, PART_BYTES], keep={0})
     split.install()
-    await kill(env, "UP0")
-    await env.wait_for(lambda: env.model.bound_path(f"DS{COMPLETER_SLOT}") == 1, 4000, "slot 3 on UP1")
-    await idle_engine(env, "the failover to UP1")
+    await fail_over_to_up1(env, COMPLETER_SLOT)
     stale_before = await stale_count(env)
 
     await split.issue()
-    await split.send(0)
-    await failback(env)
-    await split.send(1)
-    await split.wait_arrived(1)
-    await env.cycles(HOST_DELAY)
-    split.give_back(0)
-    problems = []
-    ports = [split.up[index][0] for index in (0, 1)]
-    if ports != ["UP1", "UP0"]:
-        problems.append(f"the parts went up on {ports}")
-    await every_part_in_order(env, split, stale_before, problems)
+    await first_part_last(split, failback(env))
+    await every_part_in_order(env, split, stale_before, path_problems(split, ["UP1", "UP0"]))
 
 
 @cocotb.test(skip=REFERENCE)
@@ -392,19 +402,13 @@ async def reflected_split_three_parts(dut):
     keeps, moves to UP1 and sends the second and third parts there, which
     come straight back down. The second waits for the first and holds the
     third behind it. Slot 0 must receive all three in address order."""
-    env = await bring_up(dut, "reflected_split_three_parts", modules=[0, 1, 2, 3])
-    await redirect_peers(env)
+    env = await bring_up_redirected(dut, "reflected_split_three_parts")
     split = SplitPeerRead(env, [PART_BYTES] * 3, keep={0})
     split.install()
     stale_before = await stale_count(env)
 
     await split.issue()
-    await split.send(0)
-    await move(env, COMPLETER_SLOT, 1)
-    await split.send(1, 2)
-    await split.wait_arrived(1, 2)
-    await env.cycles(HOST_DELAY)
-    split.give_back(0)
+    await first_part_last(split, move(env, COMPLETER_SLOT, 1))
     await every_part_in_order(env, split, stale_before)
 
 
@@ -470,8 +474,7 @@ async def reflected_split_earlier_part_lost(dut):
     cycles. The write passes a part that is set aside and otherwise leaves
     after the drop, and slot 0's read stays outstanding until its own
     Completion Timeout."""
-    env = await bring_up(dut, "reflected_split_earlier_part_lost", modules=[0, 1, 2, 3])
-    await redirect_peers(env)
+    env = await bring_up_redirected(dut, "reflected_split_earlier_part_lost")
     split = SplitPeerRead(env, [PART_BYTES, PART_BYTES], keep={0})
     write = WriteBehind(env, split, "UP1")
     split.install()
@@ -503,9 +506,8 @@ async def reflected_split_across_failover(dut):
     it arrives behind the waiting second part, followed by a host write to
     slot 1. The second part is set aside, the first passes it, and slot 0
     receives both in address order, well before the wait bound."""
-    env = await bring_up(dut, "reflected_split_across_failover", modules=[0, 1, 2, 3],
-                         active_active=True, affinity=1 << REQUESTER_SLOT)
-    await redirect_peers(env)
+    env = await bring_up_redirected(dut, "reflected_split_across_failover", active_active=True,
+                                    affinity=1 << REQUESTER_SLOT)
     split = SplitPeerRead(env, [PART_BYTES, PART_BYTES], keep={0})
     write = WriteBehind(env, split, "UP1")
     split.install()
@@ -513,9 +515,7 @@ async def reflected_split_across_failover(dut):
 
     await split.issue()
     await split.send(0)
-    await kill(env, "UP0")
-    await env.wait_for(lambda: env.model.bound_path(f"DS{COMPLETER_SLOT}") == 1, 4000, "slot 3 on UP1")
-    await idle_engine(env, "the failover to UP1")
+    await fail_over_to_up1(env, COMPLETER_SLOT)
     await split.send(1)
     await env.cycles(1)
     split.give_back(0, "UP1")
@@ -543,8 +543,7 @@ async def reflected_split_wait_ended_by_failover(dut):
     slot 0's read, after which the part is stale. Where the part is set
     aside, the write and the re-issue pass it at once. Otherwise they wait
     behind it until the bound drops it."""
-    env = await bring_up(dut, "reflected_split_wait_ended_by_failover", modules=[0, 1, 2, 3])
-    await redirect_peers(env)
+    env = await bring_up_redirected(dut, "reflected_split_wait_ended_by_failover")
     split = SplitPeerRead(env, [PART_BYTES, PART_BYTES], keep={0})
     write = WriteBehind(env, split, "UP1")
     split.install()
@@ -585,11 +584,7 @@ async def reflected_split_wait_ended_by_failover(dut):
     if not PEER_PARK_SLOTS and (waited is None or not PEER_WAIT_CYCLES <= waited <= PEER_WAIT_CYCLES + BOUND_SLACK):
         problems.append(f"the write behind the second part left slot 1's port {waited} cycles after the part "
                         f"arrived, expected {PEER_WAIT_CYCLES} to {PEER_WAIT_CYCLES + BOUND_SLACK}")
-    counts = [tlp.byte_count for _, tlp in split.at_requester]
-    received = b"".join(tlp.payload for _, tlp in split.at_requester)
-    if counts != [READ_BYTES] or received != split.data:
-        problems.append(f"slot 0 received Byte Counts {counts} and {len(received)} bytes, expected the "
-                        f"re-issue's answer alone")
+    problems += split.reissue_problems()
     await env.cycles(200)
     stale = await stale_count(env) - stale_before
     if stale != 1:
@@ -605,8 +600,7 @@ async def reflected_split_part_after_reissue(dut):
     has reached slot 3, the host turns the old second part down on UP1,
     where it is stale, and slot 3's answer to the re-issue, in one part
     behind it, alone completes the read."""
-    env = await bring_up(dut, "reflected_split_part_after_reissue", modules=[0, 1, 2, 3])
-    await redirect_peers(env)
+    env = await bring_up_redirected(dut, "reflected_split_part_after_reissue")
     split = SplitPeerRead(env, [PART_BYTES, PART_BYTES], keep={0, 1})
     split.install()
     stale_before = await stale_count(env)
@@ -623,11 +617,7 @@ async def reflected_split_part_after_reissue(dut):
     await split.wait_complete(PEER_WAIT_CYCLES + 2000)
     split.report()
     problems = []
-    counts = [tlp.byte_count for _, tlp in split.at_requester]
-    received = b"".join(tlp.payload for _, tlp in split.at_requester)
-    if counts != [READ_BYTES] or received != split.data:
-        problems.append(f"slot 0 received Byte Counts {counts} and {len(received)} bytes, expected the "
-                        f"re-issue's answer alone")
+    problems += split.reissue_problems()
     stale = await stale_count(env) - stale_before
     if stale != 1:
         problems.append(f"STALE_CNT rose by {stale}, expected 1")
@@ -643,8 +633,7 @@ async def reflected_split_reissue_across_failback(dut):
     after UP0's return and the failback, which comes straight back down.
     The host turns the first part down on UP1 600 cycles later. The second
     part waits for it, and slot 0 must receive both in address order."""
-    env = await bring_up(dut, "reflected_split_reissue_across_failback", modules=[0, 1, 2, 3])
-    await redirect_peers(env)
+    env = await bring_up_redirected(dut, "reflected_split_reissue_across_failback")
     split = SplitPeerRead(env, [PART_BYTES, PART_BYTES], keep={0}, keep_others=True)
     split.install()
     stale_before = await stale_count(env)
@@ -654,16 +643,8 @@ async def reflected_split_reissue_across_failback(dut):
     await env.wait_for(lambda: split.others, 2000, "the first answer at the host")
     await kill(env, "UP0")
     await env.wait_for(lambda: len(split.at_completer) == 2, 3000, "the re-issued read at slot 3")
-    await split.send(0)
-    await failback(env)
-    await split.send(1)
-    await split.wait_arrived(1)
-    await env.cycles(HOST_DELAY)
-    split.give_back(0)
-    problems = []
-    ports = [split.up[index][0] for index in (0, 1)]
-    if ports != ["UP1", "UP0"]:
-        problems.append(f"the parts of the re-issue's answer went up on {ports}")
+    await first_part_last(split, failback(env))
+    problems = path_problems(split, ["UP1", "UP0"], "the parts of the re-issue's answer")
     await every_part_in_order(env, split, stale_before, problems)
 
 
@@ -676,14 +657,11 @@ async def reflected_split_host_completion_stale(dut):
     part is dropped as stale at once, the write behind it goes on, the
     first part reaches slot 0 and the read stays outstanding until slot 0's
     Completion Timeout."""
-    env = await bring_up(dut, "reflected_split_host_completion_stale", modules=[0, 1, 2, 3])
-    await redirect_peers(env)
+    env = await bring_up_redirected(dut, "reflected_split_host_completion_stale")
     split = SplitPeerRead(env, [PART_BYTES, PART_BYTES], host=True)
     write = WriteBehind(env, split, "UP0")
     split.install()
-    await kill(env, "UP0")
-    await env.wait_for(lambda: env.model.bound_path(f"DS{REQUESTER_SLOT}") == 1, 4000, "slot 0 on UP1")
-    await idle_engine(env, "the failover to UP1")
+    await fail_over_to_up1(env, REQUESTER_SLOT)
     stale_before = await stale_count(env)
 
     await split.issue()
