@@ -2,6 +2,8 @@ import subprocess
 import sys
 from pathlib import Path
 
+import pytest
+
 from model.config import BRIDGE_CONTROL, TRIG_LINK, TRIG_MAL, TRIG_POIS
 from model.builder import (ACS_CR, ACS_RR, ACS_SV, HOST, HOST_MEMORY, INTERNAL_BUS, Builder,
                            slot_bus, slot_id, slot_window)
@@ -437,38 +439,50 @@ def test_completion_redirect_sends_peer_completion_up():
     assert builder.run().violations == []
 
 
-def split_peer_read(builder, parts=2):
-    """DS0 reads 128 bytes of DS1's window under both redirects, and the
-    read goes up on UP0 and comes back down to DS1. DS1's parts are returned
-    for the test to place."""
-    read = make_mem_read(slot_window(1), 32, slot_id(0), 9)
+def split_peer_read(parts=2, length=32):
+    """DS0 reads DS1's window under both redirects, and the read goes up on
+    UP0 and comes back down to DS1. DS1's parts are returned for the test
+    to place."""
+    builder = Builder().standard(acs=ACS_RR | ACS_CR)
+    read = make_mem_read(slot_window(1), length, slot_id(0), 9)
     builder.rx("DS0", read)
     builder.tx("UP0", read)
     builder.rx("UP0", read)
     builder.tx("DS1", read)
-    return read, answer(read, parts=parts, completer=slot_id(1))
+    return builder, read, answer(read, parts=parts, completer=slot_id(1))
 
 
 def parts_up_both_ports(builder, first, second):
     """DS1 sends the first part up on UP0, which the host keeps, and the
-    second on UP1 after a move."""
-    builder.rx("DS1", first)
-    builder.ack("UP0", builder.tx("UP0", first))
-    builder.add({"ev": "bind", "source": "DS1", "path": 1})
-    builder.rx("DS1", second)
-    builder.tx("UP1", second)
-
-
-def test_later_peer_part_waits_for_the_earlier_part(monkeypatch):
-    monkeypatch.setattr(switch, "PEER_PARK_SLOTS", 0)
-    builder = Builder().standard(acs=ACS_RR | ACS_CR)
-    read, (first, second) = split_peer_read(builder)
+    second on UP1 after a move, which the host turns straight back down."""
     builder.rx("DS1", first)
     builder.ack("UP0", builder.tx("UP0", first))
     builder.add({"ev": "bind", "source": "DS1", "path": 1})
     builder.rx("DS1", second)
     builder.tx("UP1", second)
     builder.rx("UP1", second)
+
+
+def reissue_answer(builder, read):
+    """The re-issue comes back down UP1 to DS1, and DS1 answers it in one
+    part, which goes up and back down on UP1."""
+    builder.rx("UP1", read)
+    builder.tx("DS1", read)
+    (whole,) = answer(read, completer=slot_id(1))
+    builder.rx("DS1", whole)
+    builder.tx("UP1", whole)
+    builder.rx("UP1", whole)
+    return whole
+
+
+def peer_read_timeout(builder, cycle=None):
+    builder.add({"ev": "completion_timeout", "port": "DS0", "requester": slot_id(0), "tag": 9}, cycle=cycle)
+
+
+def test_later_peer_part_waits_for_the_earlier_part(monkeypatch):
+    monkeypatch.setattr(switch, "PEER_PARK_SLOTS", 0)
+    builder, read, (first, second) = split_peer_read()
+    parts_up_both_ports(builder, first, second)
     builder.rx("UP0", first, cycle=builder.cycle + 1000)
     builder.tx("DS0", first)
     builder.tx("DS0", second)
@@ -478,16 +492,15 @@ def test_later_peer_part_waits_for_the_earlier_part(monkeypatch):
     assert model.counts["stale"] == 0
 
 
-def test_later_peer_part_leaving_first_is_caught(monkeypatch):
-    monkeypatch.setattr(switch, "PEER_PARK_SLOTS", 0)
-    builder = Builder().standard(acs=ACS_RR | ACS_CR)
-    read, (first, second) = split_peer_read(builder)
+@pytest.mark.parametrize("slots", [0, switch.PEER_PARK_SLOTS], ids=["waiting", "parked"])
+def test_later_peer_part_leaving_first_is_caught(monkeypatch, slots):
+    monkeypatch.setattr(switch, "PEER_PARK_SLOTS", slots)
+    builder, read, (first, second) = split_peer_read()
     builder.rx("UP1", second)
     builder.tx("DS0", second)
     builder.rx("UP0", first)
     builder.tx("DS0", first)
-    model = builder.run()
-    assert messages(model, "left while it waited")
+    assert messages(builder.run(), "left while it waited")
 
 
 def test_later_peer_part_dropped_after_the_bound(monkeypatch):
@@ -496,14 +509,12 @@ def test_later_peer_part_dropped_after_the_bound(monkeypatch):
     is looked up only then and waits in its turn. The requester's
     Completion Timeout ends the read."""
     monkeypatch.setattr(switch, "PEER_PARK_SLOTS", 0)
-    builder = Builder().standard(acs=ACS_RR | ACS_CR)
-    read, (first, second, third, fourth) = split_peer_read(builder, parts=4)
+    builder, read, (first, second, third, fourth) = split_peer_read(parts=4)
     builder.rx("UP1", second)
     builder.rx("UP1", third)
     early = builder.run(end=False)
     assert early.counts["peer_wait"] == 1 and early.counts["stale"] == 0
-    builder.add({"ev": "completion_timeout", "port": "DS0", "requester": slot_id(0), "tag": 9},
-                cycle=builder.cycle + 5000)
+    peer_read_timeout(builder, cycle=builder.cycle + 5000)
     builder.add({"ev": "note"}, cycle=builder.cycle + 5000)
     model = builder.run()
     assert model.violations == []
@@ -515,24 +526,21 @@ def test_earlier_peer_part_behind_the_waiting_part_follows_its_drop(monkeypatch)
     waits, so the first is looked up only once the second has been dropped
     at the bound, and leaving then is no fault."""
     monkeypatch.setattr(switch, "PEER_PARK_SLOTS", 0)
-    builder = Builder().standard(acs=ACS_RR | ACS_CR)
-    read, (first, second) = split_peer_read(builder)
+    builder, read, (first, second) = split_peer_read()
     builder.rx("UP1", second)
     start = builder.cycle
     builder.rx("UP1", first)
     builder.tx("DS0", first, cycle=start + 4100)
-    builder.add({"ev": "completion_timeout", "port": "DS0", "requester": slot_id(0), "tag": 9})
+    peer_read_timeout(builder)
     model = builder.run()
     assert model.violations == []
     assert model.counts["peer_wait_timeout"] == 1 and model.counts["stale"] == 1
 
 
-def test_earlier_peer_part_passes_the_parked_part(monkeypatch):
+def test_earlier_peer_part_passes_the_parked_part():
     """The host turns the first part down behind the second on one link.
     The second is set aside, the first passes it, and the second follows."""
-    monkeypatch.setattr(switch, "PEER_PARK_SLOTS", 4)
-    builder = Builder().standard(acs=ACS_RR | ACS_CR)
-    read, (first, second) = split_peer_read(builder)
+    builder, read, (first, second) = split_peer_read()
     builder.rx("UP1", second)
     builder.rx("UP1", first)
     builder.tx("DS0", first)
@@ -540,8 +548,7 @@ def test_earlier_peer_part_passes_the_parked_part(monkeypatch):
     model = builder.run()
     assert model.violations == []
     assert model.counts["peer_parked"] == 1 and model.counts["stale"] == 0
-    swapped = Builder().standard(acs=ACS_RR | ACS_CR)
-    read, (first, second) = split_peer_read(swapped)
+    swapped, read, (first, second) = split_peer_read()
     swapped.rx("UP1", second)
     swapped.rx("UP1", first)
     swapped.tx("DS0", second)
@@ -549,18 +556,14 @@ def test_earlier_peer_part_passes_the_parked_part(monkeypatch):
     assert messages(swapped.run(), "requester expects 128")
 
 
-def test_parked_peer_part_dropped_after_the_bound(monkeypatch):
-    monkeypatch.setattr(switch, "PEER_PARK_SLOTS", 4)
-    builder = Builder().standard(acs=ACS_RR | ACS_CR)
-    read, (first, second) = split_peer_read(builder)
+def test_parked_peer_part_dropped_after_the_bound():
+    builder, read, (first, second) = split_peer_read()
     builder.rx("UP1", second)
-    builder.add({"ev": "completion_timeout", "port": "DS0", "requester": slot_id(0), "tag": 9},
-                cycle=builder.cycle + 4500)
+    peer_read_timeout(builder, cycle=builder.cycle + 4500)
     model = builder.run()
     assert model.violations == []
     assert model.counts["peer_wait_timeout"] == 1 and model.counts["stale"] == 1
-    early = Builder().standard(acs=ACS_RR | ACS_CR)
-    read, (first, second) = split_peer_read(early)
+    early, read, (first, second) = split_peer_read()
     early.rx("UP1", second)
     early.add({"ev": "end"}, cycle=early.cycle + 3000)
     assert messages(early.run(end=False), "still set aside")
@@ -586,59 +589,36 @@ def test_walk_leaves_a_peer_part_waiting(monkeypatch):
     the re-issue's answer, behind it, is looked up once the bound has
     dropped the part and alone completes the read."""
     monkeypatch.setattr(switch, "PEER_PARK_SLOTS", 0)
-    builder = Builder().standard(acs=ACS_RR | ACS_CR)
-    read, (first, second) = split_peer_read(builder)
+    builder, read, (first, second) = split_peer_read()
     parts_up_both_ports(builder, first, second)
-    builder.rx("UP1", second)
     builder.link("UP0", False)
     builder.tx("UP1", read)
     model = builder.run(end=False)
     assert model.counts["stale"] == 0 and model.peer_waits["UP1"]
-    builder.rx("UP1", read)
-    builder.tx("DS1", read)
-    (whole,) = answer(read, completer=slot_id(1))
-    builder.rx("DS1", whole)
-    builder.tx("UP1", whole)
-    builder.rx("UP1", whole)
+    whole = reissue_answer(builder, read)
     builder.tx("DS0", whole, cycle=builder.cycle + 4200)
     model = builder.run()
     assert model.violations == []
     assert model.counts["peer_wait_timeout"] == 1 and model.counts["stale"] == 1
 
 
-def test_parked_peer_part_lets_the_reissue_answer_pass(monkeypatch):
-    monkeypatch.setattr(switch, "PEER_PARK_SLOTS", 4)
-    builder = Builder().standard(acs=ACS_RR | ACS_CR)
-    read, (first, second) = split_peer_read(builder)
+def test_parked_peer_part_lets_the_reissue_answer_pass():
+    builder, read, (first, second) = split_peer_read()
     parts_up_both_ports(builder, first, second)
-    builder.rx("UP1", second)
     builder.link("UP0", False)
     builder.tx("UP1", read)
-    builder.rx("UP1", read)
-    builder.tx("DS1", read)
-    (whole,) = answer(read, completer=slot_id(1))
-    builder.rx("DS1", whole)
-    builder.tx("UP1", whole)
-    builder.rx("UP1", whole)
-    builder.tx("DS0", whole)
+    builder.tx("DS0", reissue_answer(builder, read))
     model = builder.run()
     assert model.violations == []
     assert model.counts["peer_parked"] == 1 and model.counts["stale"] == 1
     assert model.counts["peer_wait_timeout"] == 0
 
 
-def test_fifth_later_peer_part_stops_the_ingress(monkeypatch):
+def test_fifth_later_peer_part_stops_the_ingress():
     """Four later parts are set aside on UP1 and the fifth waits at the
     lookup with a host completion behind it; all follow the first part in
     address order."""
-    monkeypatch.setattr(switch, "PEER_PARK_SLOTS", 4)
-    builder = Builder().standard(acs=ACS_RR | ACS_CR)
-    read = make_mem_read(slot_window(1), 96, slot_id(0), 9)
-    builder.rx("DS0", read)
-    builder.tx("UP0", read)
-    builder.rx("UP0", read)
-    builder.tx("DS1", read)
-    parts = answer(read, parts=6, completer=slot_id(1))
+    builder, read, parts = split_peer_read(parts=6, length=96)
     host = slot_read(2, 4)
     builder.rx("DS2", host)
     builder.tx("UP0", host)
@@ -656,21 +636,8 @@ def test_fifth_later_peer_part_stops_the_ingress(monkeypatch):
     assert model.counts["peer_parked"] == 4 and model.counts["peer_wait_passed"] == 5
 
 
-def test_parked_peer_part_leaving_first_is_caught(monkeypatch):
-    monkeypatch.setattr(switch, "PEER_PARK_SLOTS", 4)
-    builder = Builder().standard(acs=ACS_RR | ACS_CR)
-    read, (first, second) = split_peer_read(builder)
-    builder.rx("UP1", second)
-    builder.tx("DS0", second)
-    builder.rx("UP0", first)
-    builder.tx("DS0", first)
-    assert messages(builder.run(), "left while it waited")
-
-
-def test_drain_timeout_discards_parked_peer_parts(monkeypatch):
-    monkeypatch.setattr(switch, "PEER_PARK_SLOTS", 4)
-    builder = Builder().standard(acs=ACS_RR | ACS_CR)
-    read, (first, second) = split_peer_read(builder)
+def test_drain_timeout_discards_parked_peer_parts():
+    builder, read, (first, second) = split_peer_read()
     builder.rx("UP1", second)
     builder.link("UP1", False)
     builder.add({"ev": "drain_timeout", "port": "UP1"}, cycle=builder.cycle + 300)
