@@ -524,13 +524,12 @@ async def mark_copy(bench, idx, path=None):
     """The failover engine's mark of one more copy, with the path rewrite of a
     re-issue."""
     bench.d_walk = {"cp_valid": 1, "cp_idx": idx}
-    if path is None:
-        bench.up.slots[idx].marks.append(bench.cycle)
     if path is not None:
         bench.d_walk.update(rw_valid=1, rw_idx=idx, rw_path=path)
         bench.up.slots[idx].path = path
         bench.up.slots[idx].sent = bool(bench.path_up >> path & 1)
     else:
+        bench.up.slots[idx].marks.append(bench.cycle)
         bench.up.slots[idx].sent = True
         bench.up.slots[idx].written_off = True
     await bench.tick()
@@ -1747,6 +1746,32 @@ def stale_counts(bench):
     return [counts >> (16 * port) & 0xFFFF for port in (UP0, UP1)]
 
 
+async def peer_bench(dut, path_up=None):
+    bench = OrtBench(dut)
+    bench.bus_range = BUS_RANGE
+    if path_up is not None:
+        bench.set_path_up(path_up)
+    await bench.start()
+    return bench
+
+
+async def later_first(bench, port, later_parts, earlier_parts, start):
+    """The later parts come back on `port` and the earlier ones on the other
+    upstream port `start` cycles later."""
+    later = UpIngress(bench, port, later_parts)
+    earlier = UpIngress(bench, UP1 if port == UP0 else UP0, earlier_parts, start=start)
+    await run_ingresses(bench, [later, earlier])
+    return later, earlier
+
+
+async def left_waiting(bench, port, part):
+    """A later part presented for 100 cycles, which waits throughout."""
+    later = UpIngress(bench, port, [part])
+    await run_ingresses(bench, [later], cycles=100)
+    assert later.waits >= 15 and not later.answers
+    return later
+
+
 @cocotb.test()
 async def peer_later_part_waits(dut):
     """A redirected peer read of 128 bytes answered in two parts, the first
@@ -1754,15 +1779,11 @@ async def peer_later_part_waits(dut):
     turns the second part down UP0 first and the first part down UP1 300
     cycles later. The second part waits at UP0's lookup until the first has
     left toward the requester, then passes, and nothing is stale."""
-    bench = OrtBench(dut)
-    bench.bus_range = BUS_RANGE
-    await bench.start()
+    bench = await peer_bench(dut)
     for egress in (UP0, UP1):
         rid, tag = 0x0300 + egress, 0x011
         _, parts = await peer_read(bench, egress, rid, tag, 32)
-        later = UpIngress(bench, UP0, [parts[1]])
-        earlier = UpIngress(bench, UP1, [parts[0]], start=300)
-        await run_ingresses(bench, [later, earlier])
+        later, earlier = await later_first(bench, UP0, [parts[1]], [parts[0]], 300)
         assert earlier.answers[0][0] == "hit", earlier.answers
         assert later.answers == [("hit", later.answers[0][1])], later.answers
         waited = later.answers[0][1] - later.first_wait
@@ -1781,15 +1802,11 @@ async def peer_parts_split_one_and_two(dut):
     come back first, the first of them waits for the parts before the move
     that arrive 200 cycles later on the other port, and all three pass in
     order."""
-    bench = OrtBench(dut)
-    bench.bus_range = BUS_RANGE
-    await bench.start()
+    bench = await peer_bench(dut)
     for cut, tag in ((1, 0x021), (2, 0x022)):
         rid = 0x0310
         _, parts = await peer_read(bench, UP1, rid, tag, 48)
-        after = UpIngress(bench, UP0, parts[cut:])
-        before = UpIngress(bench, UP1, parts[:cut], start=200)
-        await run_ingresses(bench, [after, before])
+        after, before = await later_first(bench, UP0, parts[cut:], parts[:cut], 200)
         assert [a for a, _ in before.answers] == ["hit"] * cut, before.answers
         assert [a for a, _ in after.answers] == ["hit"] * (3 - cut), after.answers
         assert after.answers[0][1] > before.answers[-1][1] + before.leave_lag
@@ -1806,18 +1823,14 @@ async def host_later_part_stale(dut):
     (the host's bus 0, and a bus above the subordinate bus), and a peer's
     completer while no bus range is set: the later part is stale at once, as
     it always was, and the first part then passes alone."""
-    bench = OrtBench(dut)
-    bench.bus_range = BUS_RANGE
-    await bench.start()
+    bench = await peer_bench(dut)
     cases = ((HOST_CID, BUS_RANGE, 0x031), ((BUS_RANGE[1] + 1) << 8, BUS_RANGE, 0x032),
              (PEER_CID, (0, 0), 0x033))
     for n, (cid, bus_range, tag) in enumerate(cases):
         bench.bus_range = bus_range
         rid = 0x0320
         _, parts = await peer_read(bench, UP0, rid, tag, 32, cid=cid)
-        later = UpIngress(bench, UP0, [parts[1]])
-        earlier = UpIngress(bench, UP1, [parts[0]], start=300)
-        await run_ingresses(bench, [later, earlier])
+        later, earlier = await later_first(bench, UP0, [parts[1]], [parts[0]], 300)
         assert later.answers[0][0] == "stale" and later.waits == 0, later.answers
         assert later.answers[0][1] == 2, later.answers
         assert earlier.answers[0][0] == "hit"
@@ -1835,9 +1848,7 @@ async def peer_later_part_wait_bound(dut):
     the two behind each wait are forced to wait, which leaves the count
     running. The next completions on that ingress pass at once, and the
     count starts again for the next later part."""
-    bench = OrtBench(dut)
-    bench.bus_range = BUS_RANGE
-    await bench.start()
+    bench = await peer_bench(dut)
     rid = 0x0330
     _, parts = await peer_read(bench, UP1, rid, 0x041, 32)
     _, others = await peer_read(bench, UP0, rid, 0x042, 32)
@@ -1864,17 +1875,12 @@ async def peer_wait_across_walk_and_write_off(dut):
     part. A write-off, whose Completer Abort then quarantines the key, and a
     completion with another status that ends the read end the wait, and the
     part is then stale."""
-    bench = OrtBench(dut)
-    bench.bus_range = BUS_RANGE
-    bench.set_path_up(0b11)
-    await bench.start()
+    bench = await peer_bench(dut, path_up=0b11)
     rid = 0x0340
 
     # re-issued by the walk of UP1 after UP1 went down
     idx, parts = await peer_read(bench, UP1, rid, 0x051, 32)
-    later = UpIngress(bench, UP0, [parts[1]])
-    await run_ingresses(bench, [later], cycles=100)
-    assert later.waits >= 15 and not later.answers
+    later = await left_waiting(bench, UP0, parts[1])
     bench.set_path_up(0b01)
     seen = await bench.walk_path(1)
     assert idx in seen
@@ -1885,9 +1891,7 @@ async def peer_wait_across_walk_and_write_off(dut):
 
     # written off, the Completer Abort quarantines the key
     idx, parts = await peer_read(bench, UP0, rid, 0x052, 32)
-    later = UpIngress(bench, UP1, [parts[1]])
-    await run_ingresses(bench, [later], cycles=100)
-    assert later.waits >= 15 and not later.answers
+    later = await left_waiting(bench, UP1, parts[1])
     await mark_copy(bench, idx)
     await pass_cpl(bench, UP0, completion_header(rid, 0x052, 128, 0, CPL_CA))
     await run_ingresses(bench, [later])
@@ -1913,16 +1917,12 @@ async def peer_part_other_status(dut):
     that comes up ahead of the earlier parts matches on the key alone and ends
     the read at once, as every such completion does. The earlier part is then
     stale."""
-    bench = OrtBench(dut)
-    bench.bus_range = BUS_RANGE
-    await bench.start()
+    bench = await peer_bench(dut)
     rid = 0x0350
     for status, tag in ((CPL_CA, 0x061), (CPL_UR, 0x062)):
         _, parts = await peer_read(bench, UP0, rid, tag, 32)
         ending = from_completer(completion_header(rid, tag, 64, 0, status, 0x40), PEER_CID)
-        later = UpIngress(bench, UP1, [ending])
-        earlier = UpIngress(bench, UP0, [parts[0]], start=100)
-        await run_ingresses(bench, [later, earlier])
+        later, earlier = await later_first(bench, UP1, [ending], [parts[0]], 100)
         assert later.answers[0][0] == "hit" and later.waits == 0, later.answers
         assert earlier.answers[0][0] == "stale", earlier.answers
         assert bench.up.find(rid << 10 | tag) is None
@@ -1938,10 +1938,7 @@ async def peer_part_of_reissue_waits(dut):
     owes the original's answer as a copy and passes after the earlier part.
     The entry is then quarantined, and the original's late answer is stale
     and releases it."""
-    bench = OrtBench(dut)
-    bench.bus_range = BUS_RANGE
-    bench.set_path_up(0b11)
-    await bench.start()
+    bench = await peer_bench(dut, path_up=0b11)
     rid, tag = 0x0360, 0x071
     key = rid << 10 | tag
     idx, parts = await peer_read(bench, UP0, rid, tag, 32)
@@ -1950,9 +1947,7 @@ async def peer_part_of_reissue_waits(dut):
     assert idx in seen
     await mark_copy(bench, idx, path=1)
     await idle(bench, 4)
-    later = UpIngress(bench, UP0, [parts[1]])
-    earlier = UpIngress(bench, UP1, [parts[0]], start=200)
-    await run_ingresses(bench, [later, earlier])
+    later, earlier = await later_first(bench, UP0, [parts[1]], [parts[0]], 200)
     assert earlier.answers[0][0] == "hit" and later.answers[0][0] == "hit", (earlier.answers, later.answers)
     assert later.waits >= 30
     assert bench.up.find(key) is None
@@ -1987,9 +1982,7 @@ async def peer_later_part_parks(dut):
     and then hit. A final retry that does not hit is stale and counted, and
     without room the later part waits as before. Every park answer gives the
     path its read is tracked on, which the bench compares."""
-    bench = OrtBench(dut)
-    bench.bus_range = BUS_RANGE
-    await bench.start()
+    bench = await peer_bench(dut)
     bench.room = [1, 1]
     rid, tag = 0x0330, 0x041
     _, parts = await peer_read(bench, UP1, rid, tag, 48)
