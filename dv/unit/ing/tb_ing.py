@@ -63,6 +63,10 @@ def dword2_laddr(hdr):
     return (hdr >> 64) & 0x7F
 
 
+def miss(wait=0, park=0):
+    return dict(hit=0, wait=wait, park=park, tbl=0, idx=0)
+
+
 class Tracker:
     """Request tracker stand-in: entries keyed by requester ID and tag. A
     lookup hits while the entry has parts left beyond the hits in flight, as
@@ -110,7 +114,7 @@ class Tracker:
         a wait also wait, unless that wait was itself of this kind."""
         if self.real_wait is not None and 0 < cycle - self.real_wait <= 2:
             self.lookups += 1
-            return dict(hit=0, wait=1, park=0, tbl=0, idx=0)
+            return miss(wait=1)
         dword2 = (hdr >> 64) & 0xFFFFFFFF
         key = (dword2 >> 16, (dword2 >> 8) & 0xFF)
         if key in self.peer:
@@ -134,23 +138,23 @@ class Tracker:
         carried = 4 * length - (dword2_laddr(hdr) & 3)
         rem = entry["rem"]
         if rem is None:
-            return dict(hit=0, wait=0, park=0, tbl=0, idx=0)
+            return miss()
         if entry["held"]:
-            return dict(hit=0, wait=1, park=0, tbl=0, idx=0)
+            return miss(wait=1)
         if bcnt == rem:
             entry["held"] += 1
             self.holds.append([entry["index"], False, None if carried >= bcnt else bcnt - carried])
             return dict(hit=1, wait=0, park=0, tbl=0, idx=entry["index"])
         if bcnt < rem:
             if retry:
-                return dict(hit=0, wait=0, park=0 if final else 1, tbl=0, idx=0)
+                return miss(park=0 if final else 1)
             # the room the ingress shows lags the answers of the last two cycles
             if room and (self.last_park is None or cycle - self.last_park > 2):
                 self.last_park = cycle
                 self.parks += 1
-                return dict(hit=0, wait=0, park=1, tbl=0, idx=0)
-            return dict(hit=0, wait=1, park=0, tbl=0, idx=0)
-        return dict(hit=0, wait=0, park=0, tbl=0, idx=0)
+                return miss(park=1)
+            return miss(wait=1)
+        return miss()
 
     def _answer(self, hdr, table, upalso):
         self.lookups += 1
@@ -1284,6 +1288,12 @@ async def cycles(env, count):
         await FallingEdge(env.dut.clk)
 
 
+async def park_env(dut, seed):
+    env = Env(dut, seed, gnt_rate=1.0, ready_rate=1.0, valid_rate=1.0)
+    await env.start()
+    return env
+
+
 @ing_test
 async def test_park_pass(dut):
     """Two later parts of a redirected peer read come back ahead of the first:
@@ -1292,8 +1302,7 @@ async def test_park_pass(dut):
     follow it in address order on their retries."""
     if PORT >= 2:
         return
-    env = Env(dut, 30, gnt_rate=1.0, ready_rate=1.0, valid_rate=1.0)
-    await env.start()
+    env = await park_env(dut, 30)
     rid = 0x0200
     env.tracker.add_peer(rid, 3, 192)
     env.tracker.add(0x0201, 4, 1)
@@ -1323,8 +1332,7 @@ async def test_park_stale_and_bound(dut):
     behind them pass at once."""
     if PORT >= 2:
         return
-    env = Env(dut, 31, gnt_rate=1.0, ready_rate=1.0, valid_rate=1.0)
-    await env.start()
+    env = await park_env(dut, 31)
     env.tracker.add_peer(0x0200, 5, 128)
     env.tracker.add_peer(0x0202, 6, 128)
     freed = peer_parts(0x0200, 5, 128, 2)[1]
@@ -1358,8 +1366,7 @@ async def test_park_full(dut):
     the write passes."""
     if PORT >= 2:
         return
-    env = Env(dut, 32, gnt_rate=1.0, ready_rate=1.0, valid_rate=1.0)
-    await env.start()
+    env = await park_env(dut, 32)
     keys = [(0x0200 + i, 10 + i) for i in range(5)]
     for rid, tag in keys:
         env.tracker.add_peer(rid, tag, 128)
@@ -1413,8 +1420,7 @@ async def test_park_discard(dut):
     The ingress is then idle."""
     if PORT >= 2:
         return
-    env = Env(dut, 33, gnt_rate=1.0, ready_rate=1.0, valid_rate=1.0)
-    await env.start()
+    env = await park_env(dut, 33)
     env.tracker.add_peer(0x0200, 7, 192)
     for tlp in peer_parts(0x0200, 7, 192, 3)[1:]:
         env.queue(tlp)
@@ -1447,8 +1453,7 @@ async def test_park_kept(dut):
     if PORT >= 2:
         return
     other = 1 - PORT
-    env = Env(dut, 34, gnt_rate=1.0, ready_rate=1.0, valid_rate=1.0)
-    await env.start()
+    env = await park_env(dut, 34)
     env.tracker.add_peer(0x0200, 8, 192, path=other)
     env.tracker.add_peer(0x0203, 9, 128)
     kept = peer_parts(0x0200, 8, 192, 3)[1:]
@@ -1501,8 +1506,7 @@ async def test_park_path_discarded(dut):
     if PORT >= 2:
         return
     other = 1 - PORT
-    env = Env(dut, 35, gnt_rate=1.0, ready_rate=1.0, valid_rate=1.0)
-    await env.start()
+    env = await park_env(dut, 35)
     env.tracker.add_peer(0x0200, 11, 128, path=other)
     env.queue(peer_parts(0x0200, 11, 128, 2)[1])
     await cycles(env, 200)
