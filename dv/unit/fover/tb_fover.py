@@ -1224,10 +1224,9 @@ async def return_dies_again(dut, seed, first, mode_aa, back, copies, then, flap=
     await bring_up(env)
     writes = [mem_write(0x1_0000 + 0x40 * i, [i], rid=0x0600) for i in range(6)]
     own = [mem_write(0x2_0000 + 0x40 * i, [0x10 + i], rid=0x0500) for i in range(2)] if mode_aa else []
-    env.paths[first].buffer = [list(t) for t in writes]
-    env.paths[first].ack_age = [0] * len(writes)
-    env.paths[survivor].buffer = [list(t) for t in own]
-    env.paths[survivor].ack_age = [0] * len(own)
+    for path, held in ((first, writes), (survivor, own)):
+        env.paths[path].buffer = [list(t) for t in held]
+        env.paths[path].ack_age = [0] * len(held)
     for p in (0, 1):
         env.paths[p].ack_delay = 10**9
         add_tracked(env, p, rng, 2, 1, start_idx=100 * p, partial=False)
