@@ -465,16 +465,12 @@ async def dropped_after_bound(env, split, index, stale_before, problems):
                       f"left {waited} cycles later")
 
 
-@cocotb.test(skip=REFERENCE)
-async def reflected_split_earlier_part_lost(dut):
+async def moved_part_before_write(dut, name):
     """Active/standby on UP0 with both links up. Slot 3 sends the first part
-    of slot 0's read on UP0 and the host never returns it. After a MOVE to
-    UP1 the second part comes back down on UP1, followed by a host write to
-    slot 1. The part waits and is dropped as stale once it has waited 4,096
-    cycles. The write passes a part that is set aside and otherwise leaves
-    after the drop, and slot 0's read stays outstanding until its own
-    Completion Timeout."""
-    env = await bring_up_redirected(dut, "reflected_split_earlier_part_lost")
+    of slot 0's read on UP0, which the host keeps, and after a MOVE to UP1
+    the second part comes back down on UP1, followed by a host write to
+    slot 1."""
+    env = await bring_up_redirected(dut, name)
     split = SplitPeerRead(env, [PART_BYTES, PART_BYTES], keep={0})
     write = WriteBehind(env, split, "UP1")
     split.install()
@@ -487,6 +483,19 @@ async def reflected_split_earlier_part_lost(dut):
     await env.cycles(1)
     write.send()
     await split.wait_arrived(1)
+    return env, split, stale_before
+
+
+@cocotb.test(skip=REFERENCE)
+async def reflected_split_earlier_part_lost(dut):
+    """Active/standby on UP0 with both links up. Slot 3 sends the first part
+    of slot 0's read on UP0 and the host never returns it. After a MOVE to
+    UP1 the second part comes back down on UP1, followed by a host write to
+    slot 1. The part waits and is dropped as stale once it has waited 4,096
+    cycles. The write passes a part that is set aside and otherwise leaves
+    after the drop, and slot 0's read stays outstanding until its own
+    Completion Timeout."""
+    env, split, stale_before = await moved_part_before_write(dut, "reflected_split_earlier_part_lost")
     problems = []
     await dropped_after_bound(env, split, 1, stale_before, problems)
     await env.cycles(500)
@@ -543,19 +552,7 @@ async def reflected_split_wait_ended_by_failover(dut):
     slot 0's read, after which the part is stale. Where the part is set
     aside, the write and the re-issue pass it at once. Otherwise they wait
     behind it until the bound drops it."""
-    env = await bring_up_redirected(dut, "reflected_split_wait_ended_by_failover")
-    split = SplitPeerRead(env, [PART_BYTES, PART_BYTES], keep={0})
-    write = WriteBehind(env, split, "UP1")
-    split.install()
-    stale_before = await stale_count(env)
-
-    await split.issue()
-    await split.send(0)
-    await move(env, COMPLETER_SLOT, 1)
-    await split.send(1)
-    await env.cycles(1)
-    write.send()
-    await split.wait_arrived(1)
+    env, split, stale_before = await moved_part_before_write(dut, "reflected_split_wait_ended_by_failover")
     await env.cycles(HOST_DELAY)
     problems = []
     seen = split.arrivals.seen
