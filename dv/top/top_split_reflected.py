@@ -613,8 +613,7 @@ async def reflected_split_part_after_reissue(dut):
     split.answer_again()
     await split.wait_complete(PEER_WAIT_CYCLES + 2000)
     split.report()
-    problems = []
-    problems += split.reissue_problems()
+    problems = split.reissue_problems()
     stale = await stale_count(env) - stale_before
     if stale != 1:
         problems.append(f"STALE_CNT rose by {stale}, expected 1")
