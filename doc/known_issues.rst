@@ -18,24 +18,27 @@ Features not built or not shown
      - state
    * - layout of every unit
      - ``make pnr`` lays out the four-slot build unit by unit, outside CI. On
-       the final RTL (``36bde69``) and constraints, ``apb``, ``hp``,
-       ``fover``, ``cont``, ``xbar``, ``err``, ``cfg``, ``credit``,
+       the current RTL (last changed in ``edf7ff9``) and constraints, ``apb``,
+       ``hp``, ``fover``, ``cont``, ``xbar``, ``err``, ``cfg``, ``credit``,
        ``ing_mgmt``, ``ing_ds``, ``ing_up``, ``voq_mgmt``, ``voq_ds``,
        ``voq_up``, ``egr_mgmt``, ``egr_ds``, ``egr_up``, ``dll_ds`` and
        ``dll_up`` pass every layout check, recovery and removal at every
-       asynchronous clear included. ``ort`` misses in its second attempt,
-       on ``0df43d4`` with four threads (859,071 cells, a die of 646 um).
-       It routed every net without a router fault and met hold and removal
-       at both corners, but it missed setup at the slow corner by 673 ps,
-       from ``sh_key_p1`` into ``stale_count_q``, and recovery by 198 ps,
-       from ``rst_n`` into ``u_up.u_walk.walk_dbe_q``. It peaked at 18.9 GB
-       in detailed routing. The shared disk filled while its GDS was being
-       written, so the flow stopped there, and its routed netlist was neither
-       checked for equivalence nor started from X. The first attempt
-       (704,338 cells, on the RTL of ``169f550``) was stopped in the clock
-       tree stage at 7.9 GB, 683 ps short of setup, on the path from the
-       input ``egr_ort_qk_key`` through the compare with every quarantined
-       entry into ``u_up.g_quar.hold_q``. ``sbuf`` has no layout. Its banks
+       asynchronous clear included. ``ort`` misses in its third attempt, on
+       ``8f6b182`` with six threads (900,889 cells after synthesis). It
+       routed every net without a router fault and met hold and removal at
+       both corners, but it missed setup at the slow corner by 1,042 ps, from
+       the input ``egr_ort_qk_key`` through the compare with every
+       quarantined entry into ``u_up.g_quar.sup_idx_q``, and recovery by
+       161 ps, from ``rst_n`` into a slot walk's ``walk_dbe_q``. It took 135
+       minutes and peaked at 19.2 GB. Its equivalence check gave no answer
+       within its 30-minute budget, so its netlist is not proved, and from X
+       the output ``ort_fo_walk_bad`` stays unknown after reset, because the
+       walk's output register ``walk_out_bad_q`` has no reset and is
+       qualified only by ``ort_fo_walk_valid``. The best figures remain
+       those of the second attempt (on the RTL of ``36bde69``): setup
+       -673 ps and recovery -198 ps. The first attempt (on the RTL of
+       ``169f550``) was stopped in the clock tree stage, 683 ps short of
+       setup. ``sbuf`` has no layout. Its banks
        now map to four macros of 32 x 144 bits each, in place of one of
        32 x 576 bits that took 152,000 of its 183,000 um2.
        Every reader selects from every bank and every bank from every writer,
@@ -47,9 +50,10 @@ Features not built or not shown
        banks and ports before it can be routed. See doc/synthesis.rst (Layout).
    * - gate-level and start-from-X runs
      - ``make gate`` starts each routed netlist from X through reset. Those
-       of the units laid out on the current RTL and constraints leave reset
-       with every one-bit output known. No top-level test runs on a
-       netlist.
+       of the units that pass their layout on the current RTL and
+       constraints leave reset with every one-bit output known. The
+       tracker's does not (``ort_fo_walk_bad``, see the layout row above).
+       No top-level test runs on a netlist.
    * - unit tests on synthesized netlists
      - ``make gate GATE_UNITS=...`` runs them, and no test failed on
        ``b09a8c2``. The runs of the slot egress, the ordering queues, both
@@ -120,8 +124,8 @@ Targets not met
      - -397 ps (path report) and -585 ps (layout estimate) in the second and
        last attempt of the redesign (commit ``b09a8c2``); -548 ps and
        -903 ps in its first; -351 ps and -742 ps in the last attempt
-       before it. The full switch was not synthesized again on the final
-       RTL (``36bde69``).
+       before it. The full switch was not synthesized again on the current
+       RTL (last changed in ``edf7ff9``).
      - The redesign registers the unit boundaries (doc/unit_interfaces.rst,
        Registered boundaries) and has had its two attempts. The clock is
        still out of reach because outputs listed below still pass logic from

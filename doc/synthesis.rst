@@ -611,18 +611,21 @@ layout and the equivalence check, and the memory is the peak of the three.
 Current RTL and constraints
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-These runs lay out the RTL of ``36bde69``, the last commit that changed RTL,
-with the constraints above. Each was made on a copy of a tree that holds the
-RTL of the commit in its row, and in that tree the RTL of the unit is the
-same as in ``36bde69``. The ordering queues, the configuration space and the
-error unit were laid out on ``374f27c``, the ingress on ``1467de4``, the
-egress on ``18f98c1`` and the failover engine on ``0df43d4``. These runs
-were made from 23:58 UTC on 22 December 2026 to 01:03 UTC on 23 December,
-three to four at a time with two threads each (``PNR_CORES=2``,
-``SYNTH_THREADS=2``, ``EQ_THREADS=2``), on a machine of eight cores that
-also ran simulation. The other units have not changed since their runs,
-which were made on 22 December 2026 from 15:22 UTC, two at a time with the
-same settings, on a machine whose load rose to about twice its cores.
+These runs lay out the current RTL, whose last change is ``edf7ff9``, with
+the constraints above. Each was made on a copy of a tree that holds the RTL
+of the commit in its row, and in that tree the RTL of the unit is its current
+RTL. The failover engine and both data link layers were laid out on
+``aabc27d`` at 07:16 UTC on 23 December 2026, one after the other with four
+threads (``PNR_CORES=4``, ``SYNTH_THREADS=4``, ``EQ_THREADS=4``), beside
+simulations. The ingress and the credit manager were laid out on ``8f6b182``
+from 10:38 UTC, one after the other with two threads each, beside the
+tracker's run and simulations. The ordering queues, the configuration space
+and the error unit were laid out on ``374f27c`` and the egress on
+``18f98c1`` from 23:58 UTC on 22 December 2026 to 01:03 UTC on 23 December,
+three to four at a time with two threads each, on a machine of eight cores
+that also ran simulation. The other units have not changed since their runs,
+which were made on 22 December 2026 from 15:22 UTC, two at a time with two
+threads each, on a machine whose load rose to about twice its cores.
 ``ef3b21a`` and ``0315f57`` hold the RTL of ``169f550``, and the trees of the
 runs on ``94a38f0`` also held the single-port RAM wrapper of ``2323456``,
 which the shared buffer alone uses. Each row comes from ``make pnr
@@ -637,23 +640,23 @@ run       RTL      cells    macros  area    util  setup  hold  setup  hold  reco
 ========  =======  =======  ======  ======  ====  =====  ====  =====  ====  ========  =======  ======  ======  ===========  ====  ====  ======  ======
 apb       94a38f0    1,052       0     135   67%  1,538  47.0  1,717  28.6     1,688     31.8      52       0  proved        0.0   0.4  pass    pass
 hp        0315f57    2,845       0     382   55%  1,248  50.3  1,587  28.4     1,606     48.3     445       0  proved        0.2   0.4  pass    pass
-fover     0df43d4   32,416       8   6,324   42%    590  84.9  1,010  23.9     1,637     49.9     358       0  proved        1.4   0.6  pass    pass
+fover     aabc27d   32,736       8   6,327   42%    481  83.9    956  19.5     1,341     58.6     363       0  proved        1.5   0.6  pass    pass
 cont      ef3b21a    5,671       0     593   49%    686  54.5  1,152  29.1     1,621     52.4      70       0  proved        0.5   0.4  pass    pass
 xbar      ef3b21a   29,414       0   3,346   42%    183  59.4    799  28.1     1,663     39.4     147       0  proved        2.5   1.2  pass    pass
 err       374f27c   22,859       0   2,864   46%  1,020  63.9  1,540  27.4     1,534     52.7   2,385       0  proved        0.4   0.5  pass    pass
 cfg       374f27c   18,117       0   2,219   42%    884  60.1  1,144  29.4     1,533     42.9   1,711       0  proved        0.4   0.5  pass    pass
-credit    ef3b21a   36,303       0   4,555   39%    406  87.7  1,124  29.2     1,234     61.2   3,683       0  proved        1.2   1.0  pass    pass
-ing_mgmt  1467de4   18,360       0   2,278   38%  1,279  81.2  1,330  28.2     1,613     54.9     148       0  proved        0.5   0.8  pass    pass
-ing_ds    1467de4   71,054       0   9,173   39%    197  87.3    966  26.9     1,072     78.8     504       0  proved        2.7   1.7  pass    pass
-ing_up    1467de4  114,084       0  14,834   39%    141  88.7    956  28.0     1,129     99.6     505       0  proved        3.4   2.4  pass    pass
+credit    8f6b182   36,080       0   4,663   38%    461  89.4  1,153  28.8     1,306     58.6   3,917       0  proved        2.3   1.3  pass    pass
+ing_mgmt  8f6b182   18,222       0   2,280   38%  1,292  62.4  1,336  24.0     1,512     56.2     148       0  proved        1.4   0.8  pass    pass
+ing_ds    8f6b182   70,666       0   9,095   38%    288  82.3  1,016  26.8     1,166     81.7     504       0  proved        5.8   1.6  pass    pass
+ing_up    8f6b182  121,092       0  15,758   39%    124  83.7    915  27.3     1,343     85.7     598       0  proved       10.1   2.8  pass    pass
 voq_mgmt  374f27c   94,369       4  12,973   25%    355  78.5  1,178  26.5       995     62.6   1,703       0  proved        3.1   2.5  pass    pass
 voq_ds    374f27c  201,693       4  26,983   25%    166  53.5  1,089  27.9       916    101.0   2,287       0  proved        9.7   3.7  pass    pass
 voq_up    374f27c  349,261       4  46,688   25%     54  83.7  1,050  24.2       536    118.8   3,072       0  proved       26.2   5.9  pass    pass
 egr_mgmt  18f98c1   20,876       0   2,615   38%    964  89.8  1,459  26.8     1,612     58.5     281       0  proved        0.5   0.6  pass    pass
 egr_ds    18f98c1  110,793       0  13,863   40%    194  88.1  1,106  27.2     1,190     78.1   1,413       0  proved        3.1   2.0  pass    pass
 egr_up    18f98c1  154,188       0  18,933   42%     39  83.5  1,036  27.1     1,114     85.0   1,561       0  proved        5.6   2.7  pass    pass
-dll_ds    94a38f0  102,442      21  21,694   36%     93  51.1    773  17.1     1,120     66.7   1,074       0  proved        4.8   2.8  pass    pass
-dll_up    94a38f0  237,365      41  45,396   37%     33  77.5    759  26.7       583     75.7   1,224       0  proved       20.5   5.5  pass    pass
+dll_ds    aabc27d   95,217      21  21,066   34%    141  74.1    882  21.8     1,051    115.2   1,068       0  proved        7.1   2.9  pass    pass
+dll_up    aabc27d  254,407      41  46,798   38%     61  78.6    775  26.1       400    161.1   1,223       0  proved       49.0   5.8  pass    pass
 ========  =======  =======  ======  ======  ====  =====  ====  =====  ====  ========  =======  ======  ======  ===========  ====  ====  ======  ======
 
 Every run routes without a router fault, meets setup, hold, recovery and
@@ -727,8 +730,8 @@ The worst setup path of ``dll_up``, with 33 ps to spare, runs from the
 replay reader's bank rotation ``u_rply.rs_rot_q`` through the multiplexer
 over the replay banks' read data and its SECDED check to the output
 ``dll_fo_rd_bad``, which leaves the unit without a flip-flop. It missed by 112 ps after global
-routing and was met by the repair after it. The tracker's run on the current
-RTL misses setup and recovery (below).
+routing and was met by the repair after it. The tracker's runs miss setup and
+recovery (below).
 
 ``voq_up`` is laid out with the clock skew bounded to 100 ps (``CTS_ARGS`` in
 ``layout/runs/voq_up.mk``), which gives its tree 376 to 440 ps of latency
@@ -745,6 +748,9 @@ peak seen until then.
 run                       RTL      cells    macros  die    reached                         min  peak
                                                     (um)                                        GB
 ========================  =======  =======  ======  =====  ==============================  ===  ====
+``ort``, third            8f6b182  900,889       6     --  final report, setup -1,042 ps,  135  19.2
+                                                           recovery -161 ps, equivalence
+                                                           undecided, reset from X fails
 ``ort``, second           0df43d4  859,071       6    646  final report, setup -673 ps,     47  18.9
                                                            recovery -198 ps, no GDS
 ``ort``, first            169f550  704,338       6    586  clock tree stage, setup repair   14   7.9
@@ -755,6 +761,26 @@ run                       RTL      cells    macros  die    reached              
 ``sbuf``, at 20%          ded2499  238,896     128    607  global routing, 151,174 tracks   36   5.9
                                                            over on 95,763 edges
 ========================  =======  =======  ======  =====  ==============================  ===  ====
+
+The third ``ort`` run lays out ``8f6b182``, the tracker's current RTL. It
+was started at 09:27 UTC on 23 December 2026 with six threads
+(``PNR_CORES=6``, ``SYNTH_THREADS=6``, ``EQ_THREADS=4``) beside simulations
+and, from 10:38, the ingress runs. Synthesis took 5.3 minutes and 5.3 GB,
+and the whole run 135 minutes with a peak of 19.2 GB. Every net is routed
+without a router fault, and hold and removal are met at both corners. Setup
+misses by 1,042 ps at the slow corner, on the path from the input
+``egr_ort_qk_key`` through the compare with every quarantined entry into
+``u_up.g_quar.sup_idx_q``, and recovery by 161 ps, from ``rst_n`` into
+``g_slot[3].u_slot.u_walk.walk_dbe_q``. The equivalence check stopped at its
+wall-time budget after 30 minutes with 34,177 compare points undecided, so
+it proved nothing. ``make gate GATE_RUNS=ort`` started the routed netlist
+from X and failed: the output ``ort_fo_walk_bad`` stays unknown after reset,
+because the walk's output register ``walk_out_bad_q`` has no reset and is
+qualified by ``ort_fo_walk_valid`` only. The run is the third attempt of the
+tracker's layout and is listed in doc/known_issues.rst with these figures.
+Its die size is not given, because its layout databases were deleted after
+the run to keep the shared disk from filling; it was sized for 30%
+utilization, with 129,945 um2 of cells.
 
 The second ``ort`` run lays out ``0df43d4``, whose tracker RTL is that of
 ``36bde69``. It was started at 01:00 UTC on 23 December 2026 with four
