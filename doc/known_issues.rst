@@ -151,6 +151,17 @@ Targets not met
        (-21.4 ps) and ``c191f4b`` (+20.3 ps), so the figure swings with
        the synthesis of the rest of the unit.
 
+Continuous integration
+----------------------
+
+``.ci/run`` has not been timed on the current tree. Its last run bound to two
+cores, on the tree before CI's selection of top-level tests was cut from 102
+to 93, had taken 55 minutes to reach 52% of ``make test`` and was left
+unfinished (doc/verification.rst, Tests in CI), so the two-core run may
+exceed the 80 minutes aimed at, although the cut removes about a tenth of
+the top-level tests. The eight-core time was last measured at 958 s, on 81
+tests.
+
 Failing tests
 -------------
 

@@ -1533,8 +1533,10 @@ failover                       ``failover_reads_outstanding``,
                                ``failover_sweep_late_standby``,
                                ``failover_sweep_active_active``,
                                ``failover_sweep_slot_stall``,
-                               ``failover_sweep_reflected``, the nine four-slot tests
-                               of ``top_failover_return_dies``
+                               ``failover_sweep_reflected``,
+                               ``failover_returned_dies_in_copies_up1_first``,
+                               ``failover_returned_dies_in_own_held``,
+                               ``failover_returned_dies_in_copies_active_active``
 containment and hot swap       ``containment_link_loss``, ``containment_malformed``,
                                ``containment_poisoned``, ``containment_uncorrectable``,
                                ``containment_software_link_down``,
@@ -1563,15 +1565,11 @@ switching and performance      ``main_path``, ``idle_latency``, ``upstream_busy`
                                ``reflected_split_across_move_standby``,
                                ``reflected_split_across_failback_active``,
                                ``reflected_split_three_parts``,
-                               ``reflected_split_earlier_part_lost``,
                                ``reflected_split_across_failover``,
                                ``reflected_split_wait_ended_by_failover``,
-                               ``reflected_split_part_after_reissue``,
                                ``reflected_split_reissue_across_failback``,
-                               ``reflected_split_host_completion_stale``,
                                ``reflected_split_park_full``,
                                ``reflected_split_park_passing``,
-                               ``reflected_split_park_dl_down``,
                                ``reflected_split_park_dl_down_live_read``
 credits and ordering           ``ordering_backpressure``, ``credits_zero_then_bursts``,
                                ``one_posted_credit``, ``credit_allowance``
@@ -1635,12 +1633,10 @@ so there CI runs ``main_path``, ``failover_acceptance_seed1``,
 ``dv/top/test_top.py``), and slots 4 to 7 and the full
 shared buffer of 4,096 cells are tested in CI again.
 
-``.ci/run`` was run on clean clones with an empty HOME and a cold compiler
-cache, once bound to two cores (``taskset -c 0,1``, commit ``2e086fb``) while
-the other cores were nearly idle, and once alone on all eight cores (commit
-``34c6aea``, which changes only documents after ``2e086fb``). Both ran the
-switch-level tests in the team simulator and the unit tests and the two
-coverage runs of the switch on Verilator, and both passed.
+``.ci/run`` was last run to its end on clean clones with an empty HOME and a
+cold compiler cache on commits ``2e086fb`` (bound to two cores with
+``taskset -c 0,1``) and ``34c6aea`` (alone on all eight cores), which held
+81 four-slot tests in CI. Both passed:
 
 ==================  ================  ================
 step                two cores         eight cores
@@ -1654,10 +1650,15 @@ step                two cores         eight cores
 whole run           2,567 s, passed   958 s, passed
 ==================  ================  ================
 
-``make test`` passed 356 tests with one expected failure
-(``reflected_split_completion_across_return``) in both, and the 29 mutant
-rows gave 26 killed and 3 proved. The two-core run took 43 minutes, within
-the 80 aimed at, and the eight-core run 16 minutes, within the 30 aimed at.
+On the current tests it was run once more, bound to two cores, on a clean
+clone of ``6dcfd5d`` with an empty HOME, from 11:42 UTC on 23 December 2026,
+while the other cores were nearly idle. That tree held 102 four-slot tests in
+CI. ``make lint`` took 139 s and ``make elab`` 43 s, and ``make test`` had
+reached 52% of its tests after 55 minutes, when the run was left unfinished.
+The run was on course to exceed the 80 minutes aimed at, so CI's selection
+was cut to the 93 four-slot tests listed below; no run of ``.ci/run`` has
+been measured on that selection, on either two or eight cores
+(doc/known_issues.rst).
 
 Top-level tests that fail on the current RTL are marked as expected failures
 in ``dv/top/test_top.py`` (``KNOWN_FAILING``), so that they run in every

@@ -101,6 +101,13 @@ LONG_ONLY_FURTHER = {
     # the discard of a stuck dead ingress and the re-issue after it run in
     # CI through failover_stuck_ingress_discarded
     "reflected_split_park_dl_down",
+    # CI keeps three of the returned-path variants (UP1 first, its own held
+    # TLPs, active/active) and the split peer reads that tell the mend apart
+    "failover_returned_dies_in_copies_up0_first", "failover_returned_dies_in_copies_same_returns",
+    "failover_returned_dies_in_own_held_same_returns", "failover_survivor_returns_dies_in_own_copies",
+    "failover_survivor_returns_dies_in_first_held", "failover_returned_dies_in_own_held_active_active",
+    "reflected_split_part_after_reissue", "reflected_split_host_completion_stale",
+    "reflected_split_earlier_part_lost",
 }
 # on Verilator the full build's simulator takes about 26 minutes of one core
 # to build, more than CI can spend on two cores, so there it is built and
