@@ -93,12 +93,12 @@ formal:
 
 # rows of the mutant table against their tests in the team simulator, one
 # row per core; the rows of MUTANTS_EQUIV count as proved only with a passing
-# result of the last make formal. CI runs the 29 rows of the first draw
-# (MUTANTS_CI); make mutants-all runs the whole table, outside CI.
+# result of the last make formal. CI runs the 29 rows of the first draw and
+# row 145 (MUTANTS_CI); make mutants-all runs the whole table, outside CI.
 MUTANTS_SIM ?= team
 MUTANTS_JOBS ?= $(shell nproc)
 MUTANTS_TIMEOUT ?= 600
-MUTANTS_CI := 1 2 3 4 5 6 7 8 9 11 12 13 14 15 16 17 18 19 20 21 22 24 25 26 28 30 31 32 33
+MUTANTS_CI := 1 2 3 4 5 6 7 8 9 11 12 13 14 15 16 17 18 19 20 21 22 24 25 26 28 30 31 32 33 145
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --rows "$(MUTANTS_CI)" --simulator $(MUTANTS_SIM) --jobs $(MUTANTS_JOBS) \

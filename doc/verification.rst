@@ -2179,12 +2179,15 @@ column        content
 ``waiver``    the reason a row may survive: a proof of equivalence or a
               written waiver
 ``draw``      the seed its line was drawn with (rows 1 to 33 were drawn
-              before the column existed)
+              before the column existed); ``added`` for a row that was
+              not drawn
 ============  ================================================================
 
 The operators are ``==`` to ``!=`` and back, ``&&`` to ``||`` and back,
 ``1'b1`` to ``1'b0`` and back, binary ``+`` to ``-`` and back, a dropped
 ``!``, bitwise ``&`` to ``|`` and back, ``<`` to ``<=`` and ``>`` to ``>=``.
+Row 145 was added by hand with the operator ``index``, a changed bit
+index, which the draw does not make.
 
 ``make mutants-draw`` tops up every unit to its share of rows in
 ``SHARES`` of ``scripts/mutants.py``, at least six a unit and more where a
@@ -2208,8 +2211,8 @@ Running the table
 ~~~~~~~~~~~~~~~~~
 
 ``make mutants`` runs the 29 rows of the first draw (rows 1 to 33 less the
-four pruned, ``MUTANTS_CI`` of the Makefile), and CI runs it after ``make
-formal``. ``make mutants-all`` runs the whole table outside CI. Both run each
+four pruned) and row 145 (``MUTANTS_CI`` of the Makefile), and CI runs it
+after ``make formal``. ``make mutants-all`` runs the whole table outside CI. Both run each
 row's test in the team simulator (``CS_SIM=team``, which the
 cocotb runner in ``dv/common/runner.py`` hands to the hook in tools/), one
 row per core (``MUTANTS_JOBS``, by default every core), the top-level rows

@@ -219,8 +219,10 @@ unsupported_and_aer     device 1 function 1 and devices beyond the last slot,   
                         poisoned write to a bridge logs Poisoned TLP
                         Received, a poisoned unsupported one UR only;
                         ERR_NONFATAL with UR reporting on
-intx_and_pme            swizzled INTx aggregation, link-down release,             pass
-                        PME_TO_Ack gathering
+intx_and_pme            swizzled INTx aggregation, link-down release, each of     pass
+                        the four upstream wires asserted and deasserted alone
+                        with one message each, two wires released by one link
+                        drop, PME_TO_Ack gathering
 reset_in_traffic        ``rst_n`` with a request in the input stage               pass
 hot_reset_from_host     300 random accesses and an AER log, then a hot reset;     pass
                         every register and the VSEC against the model

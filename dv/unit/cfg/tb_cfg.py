@@ -229,6 +229,34 @@ async def intx_and_pme(dut):
     await env.cycles(4)
     env.messages.clear()
 
+    # slot 0 maps its wires straight through: each of the four upstream wires
+    # is asserted and deasserted alone, with exactly one message each
+    for pin in range(4):
+        await env.send(msg_header(0x2000, 0x20 + pin, 0b100))
+        await env.cycles(12)
+        assert [split(m)[1] & 0xFF for m in env.messages] == [0x20 + pin], \
+            f"assert INT{'ABCD'[pin]}: messages {[hex(split(m)[1] & 0xFF) for m in env.messages]}"
+        env.messages.clear()
+        await env.send(msg_header(0x2000, 0x24 + pin, 0b100))
+        await env.cycles(12)
+        assert [split(m)[1] & 0xFF for m in env.messages] == [0x24 + pin], \
+            f"deassert INT{'ABCD'[pin]}: messages {[hex(split(m)[1] & 0xFF) for m in env.messages]}"
+        env.messages.clear()
+
+    # two wires released in one cycle by the link drop: one message each
+    await env.send(msg_header(0x2000, 0x20, 0b100))
+    await env.send(msg_header(0x2000, 0x21, 0b100))
+    await env.cycles(12)
+    assert [split(m)[1] & 0xFF for m in env.messages] == [0x20, 0x21]
+    env.messages.clear()
+    dut.dl_active.value = (active & ~1) << 2
+    await env.cycles(12)
+    codes = sorted(split(m)[1] & 0xFF for m in env.messages)
+    assert codes == [0x24, 0x25], f"slot 0 link drop: messages {[hex(code) for code in codes]}"
+    dut.dl_active.value = active << 2
+    await env.cycles(4)
+    env.messages.clear()
+
     # pme_turn_off: one ack upstream once every active slot acknowledged
     await env.send(msg_header(0x0000, 0x19, 0b011))
     acks = [slot for slot in range(NUM_SLOTS) if active >> slot & 1]
