@@ -101,14 +101,15 @@ Features not built or not shown
        ``tracker_row_double_bit`` is the only one that flips two bits of a
        slot's table.
    * - long regression
-     - ``make test-long`` passed on the final RTL, with the switch in the team
-       simulator: its 145 cases beyond CI (the failover acceptance seeds 7
-       to 30, hot reset seeds 3 to 8, the 16 cases of ``test_long``, the 93
-       four-slot tests of ``LONG_ONLY`` and ``LONG_ONLY_FURTHER``, the five
-       tests of the full build and ``test_cfg_slots4``) ran on commit
-       ``e39bc84`` and none failed, and ``make test`` passed on the same
-       RTL with the seven runs against the reference switch. The long
-       regression was not run on Verilator.
+     - ``make test-long`` was last run whole on commit ``e39bc84``, with the
+       switch in the team simulator: its 145 cases beyond CI at that time
+       (the failover acceptance seeds 7 to 30, hot reset seeds 3 to 8, the
+       16 cases of ``test_long``, the 93 four-slot tests then in
+       ``LONG_ONLY`` and ``LONG_ONLY_FURTHER``, the five tests of the full
+       build and ``test_cfg_slots4``) ran and none failed, and ``make test``
+       passed on the same RTL with the seven runs against the reference
+       switch. It has not been run whole on the current RTL, where it holds
+       172 top-level cases beyond CI, and it was not run on Verilator.
 
 Targets not met
 ---------------

@@ -1423,13 +1423,14 @@ seed or a comma list, runs it on the seeds given. Hot reset seeds 3 to 8
 
 The cases that ``make test-long`` runs beyond CI are found by collecting
 ``dv/top/test_top.py`` with and without ``CS_LONG=1`` and taking those that
-are added or no longer skipped. There are 145: 24 acceptance seeds, six hot
-reset seeds, 16 cases of ``test_long``, 93 four-slot tests (14 of
-``LONG_ONLY`` and 79 of ``LONG_ONLY_FURTHER``), the five tests of the full
-build and the full build itself. Of the unit tests, only ``test_cfg_slots4``
-is long. The runs against the reference switch of the top-level test
-modules are long since they left CI. The 144 test cases above and
-``test_cfg_slots4`` ran on commit ``e39bc84`` with the switch
+are added or no longer skipped. With the switch in the team simulator there
+are 172: 24 acceptance seeds, six hot reset seeds, 16 cases of
+``test_long``, 117 four-slot tests (14 of ``LONG_ONLY`` and 103 of
+``LONG_ONLY_FURTHER``) and nine tests of the full build. Of the unit tests,
+only ``test_cfg_slots4`` is long. The runs against the reference switch of
+the top-level test modules are long since they left CI. The long set was
+last run whole on commit ``e39bc84``, when it held 144 test cases (93 of
+them four-slot tests): those and ``test_cfg_slots4`` ran with the switch
 in the team simulator, ``CS_COVERAGE=0`` and six workers on six cores, and
 all 145 passed in 40 minutes of wall time. ``make test`` on the same RTL,
 with seven workers, passed all 309 of its cases, the seven runs against the
@@ -1505,7 +1506,7 @@ Tests in CI
 The test stage of that run held about 250 minutes of worker time: 16 and 26
 minutes for the two switch builds, 36 for the unit tests, 10 for the
 harness and reference switch runs and 164 for the top-level tests. To bring
-it to about 120, CI runs 93 top-level tests and the ten failover case files
+it to about 120, CI runs 94 top-level tests and the ten failover case files
 on the four-slot build. On the team simulator it also runs ``main_path``,
 ``failover_acceptance_seed1``, ``slot_error_message_ahead_of_posted`` and
 ``failover_reads_moved_twice_up0_returns`` on the full build. The four-slot
@@ -1573,13 +1574,13 @@ switching and performance      ``main_path``, ``idle_latency``, ``upstream_busy`
                                ``reflected_split_park_dl_down_live_read``
 credits and ordering           ``ordering_backpressure``, ``credits_zero_then_bursts``,
                                ``one_posted_credit``, ``credit_allowance``
-configuration and resets       ``config_register_map``, ``core_reset_mid_traffic``,
+configuration, resets, INTx    ``config_register_map``, ``core_reset_mid_traffic``,
                                ``hot_reset_from_host``, ``hot_reset_tracked_read_tag_reused``,
                                ``locked_read_answered_with_locked_completion``,
                                ``slot_error_message_serr_gating``,
                                ``slot_error_message_ahead_of_posted``,
                                ``presetn_release_synchronized``, ``perst_release_delay``,
-                               ``presence_debounce``
+                               ``presence_debounce``, ``intx_aggregation``
 =============================  ================================================================
 
 These hold the acceptance test of every use case, every test behind a figure
@@ -1656,9 +1657,9 @@ while the other cores were nearly idle. That tree held 102 four-slot tests in
 CI. ``make lint`` took 139 s and ``make elab`` 43 s, and ``make test`` had
 reached 52% of its tests after 55 minutes, when the run was left unfinished.
 The run was on course to exceed the 80 minutes aimed at, so CI's selection
-was cut to the 93 four-slot tests listed below; no run of ``.ci/run`` has
-been measured on that selection, on either two or eight cores
-(doc/known_issues.rst).
+was cut to 93 four-slot tests. ``intx_aggregation`` was then added to it,
+because no other test in CI drove the first two upstream INTx wires at the
+ports of ``cs_switch``, which makes the 94 listed below.
 
 Top-level tests that fail on the current RTL are marked as expected failures
 in ``dv/top/test_top.py`` (``KNOWN_FAILING``), so that they run in every
