@@ -2270,10 +2270,21 @@ with the repairs of the slot error messages and of the tracker's key check.
 Row 62 came back as 143 on the error message decode of the ingress's route,
 and row 44 as 144 on the initial value of the key check's direct compare.
 Row 10 did not come back, because the forwarding queue whose count it
-changed was removed. No fault was rewritten and no row was redrawn to lose
-a survivor.
+changed was removed. Row 145 was not drawn: it reads bit 1 of the levels
+that differ in place of bit 0 where the configuration unit chooses the INTx
+wire of its next message, a fault that passed every test in CI. Its
+mutant answers an Assert_INTA with an endless stream of Deassert_INTD.
+``intx_and_pme`` of ``test_cfg`` now asserts and deasserts each upstream
+wire alone and kills it in 4 s, and ``intx_aggregation``, now in CI, fails
+on it at the ports of ``cs_switch`` when the traffic does not drain (run
+once on a copy of the tree, outside the mutant runner). No fault was rewritten and no row was
+redrawn to lose a survivor.
 
-The table now ends as follows, with ``make mutants-all`` after ``make formal``:
+The table now ends as follows, with ``make mutants-all MUTANTS_JOBS=6``
+after ``make formal`` on a clone with the RTL, tests and table of commit
+``2e18e34``, on eight cores,
+which took 240 s and printed ``mutants: 129 rows, 119 killed, 8 proved, 2
+waived, 0 survived, 0 unproved, 0 no build, 0 no run``:
 
 ========  ====  ======  ======  ======
 unit      rows  killed  proved  waived
@@ -2282,7 +2293,7 @@ common       6       6       0       0
 ort         10      10       0       0
 cont         9       9       0       0
 fover       10       9       1       0
-cfg          5       5       0       0
+cfg          6       6       0       0
 apb          6       6       0       0
 err          5       5       0       0
 hp           6       6       0       0
@@ -2294,7 +2305,7 @@ sbuf         7       7       0       0
 voq          9       8       1       0
 xbar         6       5       1       0
 switch       6       3       3       0
-all        128     118       8       2
+all        129     119       8       2
 ========  ====  ======  ======  ======
 
 Every killed row names the test that killed it. Tests and checker
