@@ -155,13 +155,11 @@ Targets not met
 Continuous integration
 ----------------------
 
-``.ci/run`` has not been timed on the current tree. Its last run bound to two
-cores, on the tree before CI's selection of top-level tests was cut from 102
-to 93, had taken 55 minutes to reach 52% of ``make test`` and was left
-unfinished (doc/verification.rst, Tests in CI), so the two-core run may
-exceed the 80 minutes aimed at, although the cut removes about a tenth of
-the top-level tests. The eight-core time was last measured at 958 s, on 81
-tests.
+``.ci/run`` passed on clean clones of commit ``73f71f7`` in 3,566 s bound
+to two cores and in 1,142 s on eight (doc/verification.rst, Tests in CI),
+within the 80 and 30 minutes aimed at. The margin on two cores is about 20
+minutes, and CI leaves 117 four-slot tests to the long regression to keep
+it (``LONG_ONLY`` and ``LONG_ONLY_FURTHER`` of ``dv/top/test_top.py``).
 
 Failing tests
 -------------

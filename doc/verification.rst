@@ -1634,32 +1634,35 @@ so there CI runs ``main_path``, ``failover_acceptance_seed1``,
 ``dv/top/test_top.py``), and slots 4 to 7 and the full
 shared buffer of 4,096 cells are tested in CI again.
 
-``.ci/run`` was last run to its end on clean clones with an empty HOME and a
-cold compiler cache on commits ``2e086fb`` (bound to two cores with
-``taskset -c 0,1``) and ``34c6aea`` (alone on all eight cores), which held
-81 four-slot tests in CI. Both passed:
+``.ci/run`` was last run to its end on clean clones of commit ``73f71f7``,
+which holds the 94 four-slot tests listed above, with an empty HOME and a
+cold compiler cache: bound to two cores with ``taskset -c 0,1`` from 15:09
+UTC on 24 December 2026, with the other six cores idle, and then alone on
+all eight cores. Both passed, and ``make test`` gave 398 passed and 153
+skipped in each:
 
 ==================  ================  ================
 step                two cores         eight cores
 ==================  ================  ================
-``make lint``       65 s              49 s
-``make elab``       16 s              15 s
-``make test``       2,097 s           580 s
-``make coverage``   3 s               3 s
-``make formal``     191 s             199 s
-``make mutants``    183 s             100 s
-whole run           2,567 s, passed   958 s, passed
+``make lint``       68 s              76 s
+``make elab``       17 s              24 s
+``make test``       2,972 s           694 s
+``make coverage``   3 s               4 s
+``make formal``     271 s             222 s
+``make mutants``    218 s             116 s
+whole run           3,566 s, passed   1,142 s, passed
 ==================  ================  ================
 
-On the current tests it was run once more, bound to two cores, on a clean
-clone of ``6dcfd5d`` with an empty HOME, from 11:42 UTC on 23 December 2026,
-while the other cores were nearly idle. That tree held 102 four-slot tests in
-CI. ``make lint`` took 139 s and ``make elab`` 43 s, and ``make test`` had
-reached 52% of its tests after 55 minutes, when the run was left unfinished.
-The run was on course to exceed the 80 minutes aimed at, so CI's selection
-was cut to 93 four-slot tests. ``intx_aggregation`` was then added to it,
-because no other test in CI drove the first two upstream INTx wires at the
-ports of ``cs_switch``, which makes the 94 listed below.
+The whole run on two cores is about 59 minutes, within the 80 aimed at, and
+on eight about 19 minutes, within 30. The longest case on two cores was the
+Verilator build for line coverage of the switch's top level
+(``test_line_coverage_build``, 440 s). An earlier two-core run, on
+``6dcfd5d`` with 102 four-slot tests in CI, had reached 52% of ``make
+test`` after 55 minutes, on a machine where ``make lint`` took 139 s, and
+was left unfinished. CI's
+selection was then cut to 93 four-slot tests, and ``intx_aggregation`` was
+added to it afterwards, because no other test in CI drove the first two
+upstream INTx wires at the ports of ``cs_switch``.
 
 Top-level tests that fail on the current RTL are marked as expected failures
 in ``dv/top/test_top.py`` (``KNOWN_FAILING``), so that they run in every
