@@ -171,6 +171,17 @@ module cs_dll_rply #(
   // because they are copies of TLPs older than the held range.
   reg                      rp_split_q;
   reg                      rp_split_rd_q;
+  reg     [  CS_SEQ_W-1:0] rp_split_seq_q;
+  reg     [  CS_SEQ_W-1:0] rp_split_last_q;
+  reg     [     PTR_W-1:0] rp_split_ptr_q;
+  reg                      rp_split_stale_q;
+  reg                      rp_split_tbl_q;
+
+  // own read of the split range on a live link, and where it started
+  reg                      rp_split_own_q;
+  reg     [  CS_SEQ_W-1:0] rp_split_from_q;
+  reg     [  CS_SEQ_W-1:0] rp_split_nts_q;
+  reg                      rp_split_mute_q;
 
   // held TLPs read by the port's own failover read, so the copies may use
   // the reserve
@@ -182,18 +193,27 @@ module cs_dll_rply #(
   wire    [  CS_SEQ_W-1:0] rp_outstanding = rp_nts_q - rp_ackd_q - 12'd1;
   wire    [  CS_SEQ_W-1:0] rp_kept = rp_nts_q - rp_hold_seq;
 
+  // The copies on the new link follow the split range one for one, so a
+  // death during the own read keeps the range from the first copy not
+  // acknowledged.
+  wire    [  CS_SEQ_W-1:0] rp_split_acked = rp_ackd_q + 12'd1 - rp_split_nts_q;
+  wire    [  CS_SEQ_W-1:0] rp_split_left = rp_split_last_q + 12'd1 - rp_split_from_q;
+  wire                     rp_split_gone = rp_split_acked >= rp_split_left;
+
   assign rp_next_seq  = rp_nts_q;
   assign rp_acked_seq = rp_ackd_q;
   // The reserve keeps room for one largest TLP beyond what a dead link can
   // leave held, so the copies of a port's own held TLPs always fit.
   localparam integer RB_ROOM = RB_DW - RESERVE_DW;
   wire rp_reserve_open = rp_frz_q && rp_own_rd_q;
-  assign rp_free      = (rp_reserve_open ? RB_DW[CS_RB_FREE_W-1:0] : RB_ROOM[CS_RB_FREE_W-1:0]) -
-      {{(CS_RB_FREE_W - PTR_W) {1'b0}}, rp_used};
+  // copies taken into the reserve can outlast its closing, so the room stops at zero
+  wire [CS_RB_FREE_W:0] rp_room = (rp_reserve_open ? RB_DW[CS_RB_FREE_W:0] : RB_ROOM[CS_RB_FREE_W:0]) -
+      {{(CS_RB_FREE_W + 1 - PTR_W) {1'b0}}, rp_used};
+  assign rp_free      = rp_room[CS_RB_FREE_W] ? {CS_RB_FREE_W{1'b0}} : rp_room[CS_RB_FREE_W-1:0];
   assign rp_window_ok = rp_kept < 12'd2047 && !rp_tbl_fail_q;
-  assign rp_empty = rp_outstanding == 12'd0;
-  assign rp_held = rp_frz_q;
-  assign rp_split = rp_split_q;
+  assign rp_empty     = rp_outstanding == 12'd0;
+  assign rp_held      = rp_frz_q;
+  assign rp_split     = rp_split_q;
 
   // start table
   reg                          rp_tbl_we;
@@ -350,6 +370,8 @@ module cs_dll_rply #(
   reg [PTR_W-1:0] cur_next_start_q;
   reg rd_fo_req_q;
   reg rd_fo_resume_q;
+  reg rd_fo_split_q;
+  reg rd_fo_link_q;
   reg [CS_SEQ_W-1:0] rd_fo_next_seq_q;
   reg [PTR_W-1:0] rd_fo_next_ptr_q;
   wire rd_rp_active = rd_active_q && !rd_to_fo_q;
@@ -450,11 +472,23 @@ module cs_dll_rply #(
   wire rd_replay_keep = rd_replay_go && !rd_rollover && rd_active_q && rs_take && rs_eop_q && rd_behind
       && !rd_done;
   wire rd_replay_start = rd_replay_go && !rd_rollover && !rd_replay_keep;
-  // a down port's link range is moved into the held range first
-  wire rp_freeze_due = !rp_link_active && ((!rp_empty && !rp_split_q) || rp_wr_ptr_q != rp_tlp_start_q);
-  wire rp_freeze = rp_freeze_due && !rp_wr_valid && !rp_purge_pend_q && !rp_purge_rd_q;
+  // A down port's link range is moved into the held or split range first.
+  // A split port that took another path's copies keeps them in its link
+  // range, ahead of its split range.
+  wire rp_link_extra = rp_split_q && !rp_split_own_q && !rp_empty;
+  wire rp_freeze_due = !rp_link_active && ((!rp_empty && !rp_link_extra) || rp_split_own_q
+      || rp_wr_ptr_q != rp_tlp_start_q);
+  wire rp_hold_ends;
+  wire rp_freeze = rp_freeze_due && !rp_wr_valid && !rp_purge_pend_q && !rp_purge_rd_q && !rp_hold_ends;
+
+  // A live split port starts its own read only with every TLP of its link
+  // acknowledged, so that the copies are the only TLPs behind them.
+  wire rd_fo_fresh = !rd_fo_resume_q;
   wire rd_fo_start = rd_fo_req_q && rd_idle && !rp_freeze_due && !rp_hold_stale_q && !rp_hold_rd_q
-      && !rp_purge_pend_q && !rp_purge_rd_q && !(rp_link_active && (rp_req_q || rt_wait_q));
+      && !rp_split_stale_q && !rp_split_tbl_q && !rp_purge_pend_q && !rp_purge_rd_q
+      && !(rp_link_active && (rp_req_q || rt_wait_q || (rp_split_q && rd_fo_fresh && !rp_empty)));
+  wire rd_fo_on_link = rp_link_extra && !rp_link_active;
+  wire rd_fo_on_split = rp_split_q && !rd_fo_on_link;
   wire rd_restart = rd_replay_start || rd_fo_start || rd_dbe_restart;
 
   // A replay asked for while a live port reads its held range takes the
@@ -471,18 +505,29 @@ module cs_dll_rply #(
   // when the failover engine drops it. A split port frees the TLPs of its
   // last link first, once their read has started, because they are the
   // older copies. Its read stops after them, so that the failover engine can
-  // send the other path's held TLPs before the held range.
-  wire rp_free_link = fo_dll_free && rp_split_q && rp_split_rd_q;
-  wire rp_free_hit = rp_frz_q && fo_dll_free && !rp_free_link;
+  // send the other path's held TLPs before the held range. Frees that
+  // follow a death during the own read of the split range belong to copies
+  // that were dropped, so they are ignored until the next read.
+  wire rp_free_mute = rp_split_mute_q || (rp_split_own_q && !rp_link_active);
+  wire rp_free_take = fo_dll_free && !rp_free_mute;
+  wire rp_free_link = rp_free_take && rp_split_rd_q && rp_link_extra && !rp_link_active;
+  wire rp_free_split = rp_free_take && rp_split_rd_q && rp_split_q && !rp_free_link;
+  wire rp_free_hit = rp_frz_q && rp_free_take && !rp_free_link && !rp_free_split;
 
   wire rd_fo_tlp_end = rs_take && rs_eop_q && rd_to_fo_q && !rd_dbe_restart;
 
   // an uncorrectable table entry stops the port's transmitter, because the
   // boundaries behind it are lost; the link going down clears it
-  wire rp_tbl_used = rp_purge_rd_q || rd_fetch_inflight_q || rp_hold_rd_q;
+  wire rp_tbl_used = rp_purge_rd_q || rd_fetch_inflight_q || rp_hold_rd_q || rp_split_tbl_q;
   wire rp_tbl_bad = rp_tbl_used && rp_tbl_dbe;
-  // an uncorrectable entry of the held range ends its read and drops the rest of it
-  wire rp_hold_bad = rp_tbl_bad && (rp_hold_rd_q || (rd_fetch_inflight_q && rd_to_fo_q));
+  // an uncorrectable entry of a kept range ends its read and drops the rest of that range
+  wire rp_fo_bad = rp_tbl_bad && rd_fetch_inflight_q && rd_to_fo_q;
+  wire rp_split_bad = (rp_tbl_bad && rp_split_tbl_q) || (rp_fo_bad && rd_fo_split_q);
+  wire rp_link_bad = rp_fo_bad && rd_fo_link_q;
+  wire rp_hold_bad = (rp_tbl_bad && rp_hold_rd_q) || (rp_fo_bad && !rd_fo_split_q && !rd_fo_link_q);
+  wire rp_range_bad = rp_hold_bad || rp_split_bad || rp_link_bad;
+  // a freeze waits while the held range ends, because the split range may move into it
+  assign rp_hold_ends = (rp_free_hit && rp_hold_seq_q == rp_hold_last_q) || rp_hold_bad;
   wire pfq_push = rd_fetch_inflight_q && !rp_tbl_dbe && !rp_tbl_fail_q;
 
   // table port: purge reads first, then the prefetch
@@ -490,6 +535,8 @@ module cs_dll_rply #(
   wire fetch_go = rd_active_q && !rd_restart && !rd_rollover && !rd_fo_yield && !rd_fetch_done_q
       && !rp_tbl_fail_q && !rp_tbl_bad && pfq_room && !rp_purge_pend_q;
   wire rp_hold_re = rp_hold_stale_q && rp_frz_q && !rp_hold_rd_q && !rp_purge_pend_q && !fetch_go;
+  wire rp_split_re = rp_split_stale_q && rp_split_q && !rp_split_tbl_q && !rp_purge_pend_q && !fetch_go
+      && !rp_hold_re;
   wire [PTR_W-1:0] cur_left = cur_end_q - cur_ptr_q;
   wire cur_last = cur_left <= W[PTR_W-1:0];
   wire [CW-1:0] cur_cnt = cur_last ? cur_left[CW-1:0] : W[CW-1:0];
@@ -509,6 +556,9 @@ module cs_dll_rply #(
     end else if (rp_hold_re) begin
       rp_tbl_re    = 1'b1;
       rp_tbl_raddr = rp_hold_seq_q[TBL_AW-1:0] - 1'b1 + rp_base_q;
+    end else if (rp_split_re) begin
+      rp_tbl_re    = 1'b1;
+      rp_tbl_raddr = rp_split_seq_q[TBL_AW-1:0] - 1'b1 + rp_base_q;
     end
     rp_tbl_we    = rp_wr_valid && rp_wr_eop && !rp_wr_nullify;
     rp_tbl_waddr = rp_nts_q[TBL_AW-1:0] + rp_base_q;
@@ -562,9 +612,20 @@ module cs_dll_rply #(
       rp_hold_rd_q            <= 1'b0;
       rp_split_q              <= 1'b0;
       rp_split_rd_q           <= 1'b0;
+      rp_split_seq_q          <= 12'd0;
+      rp_split_last_q         <= 12'd0;
+      rp_split_ptr_q          <= {PTR_W{1'b0}};
+      rp_split_stale_q        <= 1'b0;
+      rp_split_tbl_q          <= 1'b0;
+      rp_split_own_q          <= 1'b0;
+      rp_split_from_q         <= 12'd0;
+      rp_split_nts_q          <= 12'd0;
+      rp_split_mute_q         <= 1'b0;
       rp_own_rd_q             <= 1'b0;
       rd_fo_req_q             <= 1'b0;
       rd_fo_resume_q          <= 1'b0;
+      rd_fo_split_q           <= 1'b0;
+      rd_fo_link_q            <= 1'b0;
       rd_fo_next_seq_q        <= 12'd0;
       rd_fo_next_ptr_q        <= {PTR_W{1'b0}};
       rt_wait_q               <= 1'b0;
@@ -621,9 +682,15 @@ module cs_dll_rply #(
       rp_hold_rd_q        <= 1'b0;
       rp_split_q          <= 1'b0;
       rp_split_rd_q       <= 1'b0;
+      rp_split_stale_q    <= 1'b0;
+      rp_split_tbl_q      <= 1'b0;
+      rp_split_own_q      <= 1'b0;
+      rp_split_mute_q     <= 1'b0;
       rp_own_rd_q         <= 1'b0;
       rd_fo_req_q         <= 1'b0;
       rd_fo_resume_q      <= 1'b0;
+      rd_fo_split_q       <= 1'b0;
+      rd_fo_link_q        <= 1'b0;
       rt_wait_q           <= 1'b0;
       rt_retrained_q      <= 1'b0;
       rp_purge_pend_q     <= 1'b0;
@@ -677,20 +744,48 @@ module cs_dll_rply #(
       end else if (rp_purge_pend_q) begin
         rp_purge_pend_q <= 1'b0;
       end
+      // the other path's copies on a down split port, freed ahead of its split range
       if (rp_free_link) begin
         rp_ackd_q       <= rp_ackd_q + 12'd1;
         rp_purge_pend_q <= 1'b1;
         rp_purge_seq_q  <= rp_ackd_q[TBL_AW-1:0] + 1'b1 + rp_base_q;
-        if (rp_outstanding == 12'd1) begin
-          rp_split_q    <= 1'b0;
-          rp_split_rd_q <= 1'b0;
-        end
+      end
+      if (rp_link_bad) begin
+        rp_ackd_q    <= rp_nts_q - 12'd1;
+        rp_ack_ptr_q <= rp_tlp_start_q;
       end
       rp_purge_rd_q <= rp_purge_pend_q;
       if (rp_purge_rd_q && !rp_tbl_dbe) rp_ack_ptr_q <= rp_tbl_rdata[PTR_W-1:0];
-      if ((rp_tbl_bad && !rp_hold_bad) || rd_hdr_stop) rp_tbl_fail_q <= 1'b1;
-      if ((rp_tbl_bad && !rp_hold_bad) || rd_hdr_stop) rp_link_fail <= 1'b1;
+      if ((rp_tbl_bad && !rp_range_bad) || rd_hdr_stop) rp_tbl_fail_q <= 1'b1;
+      if ((rp_tbl_bad && !rp_range_bad) || rd_hdr_stop) rp_link_fail <= 1'b1;
       else if (!rp_link_active) rp_link_fail <= 1'b0;
+
+      // split range, a fresh read of it takes its frees
+      if (rd_fo_start && rd_fo_fresh) begin
+        rp_split_rd_q   <= rp_split_q;
+        rp_split_mute_q <= 1'b0;
+        rp_split_own_q  <= rp_split_q && rp_link_active;
+        rp_split_from_q <= rp_split_seq_q;
+        rp_split_nts_q  <= rp_nts_q;
+      end
+      rp_split_tbl_q <= rp_split_re;
+      if (rp_split_tbl_q && !rp_tbl_dbe) rp_split_ptr_q <= rp_tbl_rdata[PTR_W-1:0];
+      if (rp_split_re) rp_split_stale_q <= 1'b0;
+      if (rp_free_split) begin
+        rp_split_seq_q   <= rp_split_seq_q + 12'd1;
+        rp_split_stale_q <= rp_split_seq_q != rp_split_last_q;
+        if (rp_split_seq_q == rp_split_last_q) begin
+          rp_split_q     <= 1'b0;
+          rp_split_rd_q  <= 1'b0;
+          rp_split_own_q <= 1'b0;
+        end
+      end
+      if (rp_split_bad) begin
+        rp_split_q       <= 1'b0;
+        rp_split_rd_q    <= 1'b0;
+        rp_split_own_q   <= 1'b0;
+        rp_split_stale_q <= 1'b0;
+      end
 
       // held range
       rp_hold_rd_q <= rp_hold_re;
@@ -700,21 +795,47 @@ module cs_dll_rply #(
         rp_hold_seq_q   <= rp_hold_seq_q + 12'd1;
         rp_frz_q        <= rp_hold_seq_q != rp_hold_last_q;
         rp_hold_stale_q <= rp_hold_seq_q != rp_hold_last_q;
-        // a split port whose held range empties holds only its last link
-        if (rp_hold_seq_q == rp_hold_last_q) rp_split_q <= 1'b0;
       end
-      if (rp_hold_bad) begin
+
+      // a split port whose held range empties or is dropped holds its split range as its held range
+      if (rp_hold_ends) begin
         rp_frz_q        <= 1'b0;
         rp_hold_stale_q <= 1'b0;
-        rp_split_q      <= 1'b0;
-        rp_split_rd_q   <= 1'b0;
+        if (rp_split_q && !rp_split_bad) begin
+          rp_frz_q        <= 1'b1;
+          rp_hold_seq_q   <= rp_split_seq_q;
+          rp_hold_last_q  <= rp_split_last_q;
+          rp_hold_ptr_q   <= rp_split_ptr_q;
+          rp_hold_stale_q <= rp_split_stale_q || rp_split_tbl_q;
+        end
+        rp_split_q       <= 1'b0;
+        rp_split_rd_q    <= 1'b0;
+        rp_split_own_q   <= 1'b0;
+        rp_split_stale_q <= 1'b0;
       end
       if (!rp_frz_q) rp_own_rd_q <= 1'b0;
       if (rd_fo_start && rp_link_active) rp_own_rd_q <= 1'b1;
+
       if (rp_freeze) begin
-        if (!rp_empty && rp_frz_q) begin
-          rp_split_q <= 1'b1;
-        end else begin
+        if (rp_split_own_q) begin
+          // death during the own read: back to the first copy not acknowledged, copies dropped
+          rp_split_seq_q   <= rp_split_from_q + rp_split_acked;
+          rp_split_stale_q <= !rp_split_gone;
+          rp_split_q       <= !rp_split_gone;
+          rp_split_rd_q    <= 1'b0;
+          rp_split_own_q   <= 1'b0;
+          rp_split_mute_q  <= 1'b1;
+          rp_ackd_q        <= rp_nts_q - 12'd1;
+          rp_ack_ptr_q     <= rp_tlp_start_q;
+        end else if (!rp_empty && rp_frz_q && !rp_split_q) begin
+          rp_split_q       <= 1'b1;
+          rp_split_seq_q   <= rp_ackd_q + 12'd1;
+          rp_split_last_q  <= rp_nts_q - 12'd1;
+          rp_split_ptr_q   <= rp_ack_ptr_q;
+          rp_split_stale_q <= 1'b0;
+          rp_ackd_q        <= rp_nts_q - 12'd1;
+          rp_ack_ptr_q     <= rp_tlp_start_q;
+        end else if (!rp_link_extra) begin
           if (!rp_empty) begin
             rp_frz_q       <= 1'b1;
             rp_hold_last_q <= rp_nts_q - 12'd1;
@@ -737,6 +858,9 @@ module cs_dll_rply #(
         rp_base_q       <= rp_base_q + rp_nts_q[TBL_AW-1:0];
         rp_hold_seq_q   <= rp_hold_seq_q - rp_nts_q;
         rp_hold_last_q  <= rp_hold_last_q - rp_nts_q;
+        rp_split_seq_q  <= rp_split_seq_q - rp_nts_q;
+        rp_split_last_q <= rp_split_last_q - rp_nts_q;
+        rp_split_mute_q <= 1'b0;
         rp_replay_num_q <= 2'd0;
         rp_tbl_fail_q   <= 1'b0;
         rp_own_rd_q     <= 1'b0;
@@ -801,14 +925,18 @@ module cs_dll_rply #(
         if (rd_dbe_restart) begin
           rd_fetch_seq_q   <= rs_seq_q;
           cur_next_start_q <= rs_start_q;
-        end else if (rd_fo_start && rp_split_q) begin
+        end else if (rd_fo_start && rd_fo_resume_q) begin
+          rd_fetch_seq_q   <= rd_fo_next_seq_q;
+          rd_last_seq_q    <= rd_fo_split_q ? rp_split_last_q : rp_hold_last_q;
+          cur_next_start_q <= rd_fo_next_ptr_q;
+        end else if (rd_fo_start && rd_fo_on_link) begin
           rd_fetch_seq_q   <= rp_ackd_q + 12'd1;
           rd_last_seq_q    <= rp_nts_q - 12'd1;
           cur_next_start_q <= rp_ack_ptr_q;
-        end else if (rd_fo_start && rd_fo_resume_q) begin
-          rd_fetch_seq_q   <= rd_fo_next_seq_q;
-          rd_last_seq_q    <= rp_hold_last_q;
-          cur_next_start_q <= rd_fo_next_ptr_q;
+        end else if (rd_fo_start && rd_fo_on_split) begin
+          rd_fetch_seq_q   <= rp_split_seq_q;
+          rd_last_seq_q    <= rp_split_last_q;
+          cur_next_start_q <= rp_split_ptr_q;
         end else if (rd_fo_start) begin
           rd_fetch_seq_q   <= rp_hold_seq;
           rd_last_seq_q    <= rp_hold_last_q;
@@ -819,16 +947,17 @@ module cs_dll_rply #(
           cur_next_start_q <= rp_ack_ptr_q;
         end
         rd_fetch_done_q <= !rd_dbe_restart && (rd_fo_start ? !rp_frz_q && !rp_split_q : rp_empty);
-        if (rd_fo_start) begin
-          rd_fo_resume_q <= 1'b0;
-          if (rp_split_q) rp_split_rd_q <= 1'b1;
+        if (rd_fo_start) rd_fo_resume_q <= 1'b0;
+        if (rd_fo_start && rd_fo_fresh) begin
+          rd_fo_split_q <= rd_fo_on_split;
+          rd_fo_link_q  <= rd_fo_on_link;
         end
       end else begin
         if (fetch_go) begin
           rd_fetch_seq_q  <= rd_fetch_seq_q + 12'd1;
           rd_fetch_done_q <= rd_fetch_seq_q == rd_last_seq_q;
         end
-        if (rp_hold_bad && !rp_hold_rd_q) rd_fetch_done_q <= 1'b1;
+        if (rp_fo_bad) rd_fetch_done_q <= 1'b1;
         pfq_count_q <= pfq_count_q + {2'd0, pfq_push} - {2'd0, pfq_pop};
         if (issue_go) cur_ptr_q <= cur_ptr_q + {{(PTR_W - CW) {1'b0}}, cur_cnt};
         if (pfq_pop) begin
@@ -849,9 +978,9 @@ module cs_dll_rply #(
       // A read of a live port resumes after a replay from the TLP after the
       // last one taken, because the TLPs taken stay held until their copies
       // commit.
-      if (rd_fo_start) begin
-        rd_fo_next_seq_q <= rp_hold_seq;
-        rd_fo_next_ptr_q <= rp_hold_ptr;
+      if (rd_fo_start && rd_fo_fresh) begin
+        rd_fo_next_seq_q <= rd_fo_on_split ? rp_split_seq_q : rp_hold_seq;
+        rd_fo_next_ptr_q <= rd_fo_on_split ? rp_split_ptr_q : rp_hold_ptr;
       end else if (rd_fo_tlp_end) begin
         rd_fo_next_seq_q <= rs_seq_q + 12'd1;
         rd_fo_next_ptr_q <= rs_end_q;

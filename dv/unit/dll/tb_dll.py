@@ -1834,6 +1834,14 @@ async def failover_split_held(dut):
     def acked(h):
         return (h._read("dll_fo_seq_acked") + 1) % 4096
 
+    # the count of the link, taken until the link is down
+    last_acked = {"count": 0}
+
+    def watch_acked(h):
+        if not h.dl_down:
+            last_acked["count"] = acked(h)
+
+    harness.watchers.append(watch_acked)
     if not await harness.run(20000, until=lambda h: acked(h) >= 2 and freed["count"] - acked(h) >= 3):
         raise TestFailure("no copy was acknowledged with three copies behind it")
     if acked(harness) >= len(copies):
@@ -1842,7 +1850,8 @@ async def failover_split_held(dut):
     harness.egr_queue.clear()
     await harness.run(40)
     harness.watchers.remove(free_on_commit)
-    count = acked(harness)
+    harness.watchers.remove(watch_acked)
+    count = last_acked["count"]
     committed = freed["count"]
     if not harness._read("dll_fo_split"):
         raise TestFailure("the port does not report its last link's TLPs kept apart")
