@@ -28,7 +28,8 @@ module cs_fover_chk #(
     input logic                       fo_cont_wo_port,
     input logic [              127:0] fo_cont_wo_hdr,
     input logic                       cont_fo_wo_ready,
-    input logic [                1:0] run_late_q
+    input logic                       run_first,
+    input logic [                1:0] run_xfer_owed
 );
 
   // checks start one clock edge after an edge that saw the reset low. By then
@@ -148,19 +149,16 @@ module cs_fover_chk #(
       a_free_held :
       assert property (@(posedge clk) disable iff (!rst_n || !$sampled(reset_seen)) fo_dll_free[g] |-> dll_fo_unacked[g]);
 
-      // Once a path's held range is noted to go after the other path's held
-      // TLPs, it is read only for its last link's copies until the other
-      // path holds nothing.
-      logic behind;
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) behind <= 1'b0;
-        else if (!dll_fo_unacked[1-g]) behind <= 1'b0;
-        else if (run_late_q[g]) behind <= 1'b1;
+      // a read always takes the oldest range still to send, which is the
+      // path's own unless the other path owes nothing
+      logic oldest_q;
+      always @(posedge clk) begin
+        oldest_q <= run_first == g || !run_xfer_owed[1-g];
       end
 
-      a_held_range_behind :
+      a_read_oldest :
       assert property (@(posedge clk) disable iff (!rst_n || !$sampled(reset_seen))
-          fo_dll_rd_start[g] && (behind || run_late_q[g]) |-> dll_fo_split[g]);
+          fo_dll_rd_start[g] |-> oldest_q);
 
       a_resume_down :
       assert property (@(posedge clk) disable iff (!rst_n || !$sampled(reset_seen)) fo_dll_resume[g] |-> $past(
@@ -232,7 +230,8 @@ bind cs_fover cs_fover_chk #(
     .fo_cont_wo_port  (fo_cont_wo_port),
     .fo_cont_wo_hdr   (fo_cont_wo_hdr),
     .cont_fo_wo_ready (cont_fo_wo_ready),
-    .run_late_q       (run_late_q)
+    .run_first        (run_first),
+    .run_xfer_owed    (run_xfer_owed)
 );
 
 module cs_fover_xfer_chk #(

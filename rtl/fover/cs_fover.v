@@ -289,9 +289,10 @@ module cs_fover #(
   reg [NP-1:0] run_xfered_q;
   wire [NP-1:0] run_xfer_owed;
   wire [NP-1:0] run_held_back;
-  reg run_first_q;
-  reg [NP-1:0] run_late_q;
+  reg [NP*NP-1:0] run_ahead_q;
+  wire run_first;
   reg [NP-1:0] run_note_q;
+  reg [NP-1:0] run_behind_q;
   wire [NP-1:0] run_last_link;
   reg run_part_q;
   reg run_no_choice_q;
@@ -320,7 +321,7 @@ module cs_fover #(
   wire [NP-1:0] run_resume_ok;
   reg [NP-1:0] run_resumed_q;
   wire run_resume_any = |run_resume_ok;
-  wire run_resume_sel = run_resume_ok[run_first_q] ? run_first_q : !run_first_q;
+  wire run_resume_sel = run_resume_ok[run_first] ? run_first : !run_first;
   wire run_can_start;
 
   // held entries freed in read order
@@ -419,16 +420,14 @@ module cs_fover #(
       // sources of a path that came back wait for the other path's transfer
       assign run_held_back[g] = run_own_pend_q[g] && run_xfer_owed[1-g];
 
-      // a path that came back sends its held tlps after the older ones of the
-      // other path, and walks only once the other path's transfer is done
+      // a path that came back sends its own range when it is the oldest
+      // held, and walks only once the other path's transfer is done
       assign run_own_go[g] = run_own_pend_q[g] && dll_fo_active[g] &&
-          !(run_xfer_owed[1-g] && (run_first_q != g[0] || !run_own_xfer_q[g]));
+          !(run_xfer_owed[1-g] && (run_first != g[0] || !run_own_xfer_q[g]));
       // a path is not resumed while the other trains, whether resumed or
       // free to train because it held nothing
-      // a path that died again during its own run keeps its last link's TLPs
-      // apart and is never resumed, so it waits for the other path
       assign run_resume_ok[g] = run_work[g] && run_settled[g] && mac_fo_link_up[g] && !run_rd_busy_q[g] &&
-          !dll_fo_split[g] && !(mac_fo_link_up[1-g] && (run_resumed_q[1-g] || fo_dll_resume[1-g] || !run_work[1-g]));
+          !(mac_fo_link_up[1-g] && (run_resumed_q[1-g] || fo_dll_resume[1-g] || !run_work[1-g]));
 
       // a resumed path is training until it is up or its link drops
       always @(posedge clk or negedge rst_n) begin
@@ -456,14 +455,18 @@ module cs_fover #(
 
       assign run_settled[g] = run_down_age_q[g] == DOWN_SETTLE[DOWN_W-1:0];
 
-      // A path that goes down while the other is down with work has its order
-      // noted once settled, when the data link layer shows what it kept.
+      // Every DL-down is noted, and the range it kept is placed once
+      // settled, when the data link layer shows it.
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) run_note_q[g] <= 1'b0;
         else if (dll_fo_active[g] || run_settled[g]) run_note_q[g] <= 1'b0;
-        else if (run_down_age_q[g] == {DOWN_W{1'b0}} && !dll_fo_active[1-g] &&
-                 run_down_age_q[1-g] != {DOWN_W{1'b0}} && run_work[1-g])
-          run_note_q[g] <= 1'b1;
+        else if (run_down_age_q[g] == {DOWN_W{1'b0}}) run_note_q[g] <= 1'b1;
+      end
+
+      // a live path whose last link's range is not the oldest held range
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) run_behind_q[g] <= 1'b0;
+        else if (dll_fo_active[g]) run_behind_q[g] <= dll_fo_split[g] && run_first != g[0];
       end
 
       // copies sent on the path's last link, ahead of any held range
@@ -501,6 +504,14 @@ module cs_fover #(
   // every dl-down of an upstream port keeps its replay buffer, and the port
   // stays down until the sequence purges it
   assign fo_dll_hold = {NP{1'b1}};
+
+  // The ranges still to send form one list, oldest first, with a path's
+  // last link's range (while split) ahead of its held range. Bit {a, b} of
+  // run_ahead_q is set while UP0's range of kind a is ahead of UP1's range
+  // of kind b, kind 1 being the last link's range. The oldest range is that
+  // of the path whose front range is ahead.
+  assign run_first = run_xfer_owed[0] && (!run_xfer_owed[1] || run_ahead_q[{dll_fo_split[0], dll_fo_split[1]}]) ?
+      1'b0 : 1'b1;
 
   assign run_abort = (run_state_q == RUN_DRAIN || run_state_q == RUN_WAIT || run_state_q == RUN_XFER ||
       run_state_q == RUN_WALK) && (!dll_fo_active[run_dst_q] || (!run_own_q && dll_fo_active[run_src_q]));
@@ -556,8 +567,7 @@ module cs_fover #(
       run_purging_q    <= {NP{1'b0}};
       run_own_pend_q   <= {NP{1'b0}};
       run_own_xfer_q   <= {NP{1'b0}};
-      run_first_q      <= 1'b0;
-      run_late_q       <= {NP{1'b0}};
+      run_ahead_q      <= {(NP * NP) {1'b0}};
       run_part_q       <= 1'b0;
       run_no_choice_q  <= 1'b0;
       run_count_q      <= {FO_COUNT_W{1'b0}};
@@ -607,7 +617,7 @@ module cs_fover #(
             run_dst_q          <= 1'b0;
             run_own_q          <= 1'b1;
             run_own_xfer_q[0]  <= dll_fo_unacked[0];
-            run_part_q         <= 1'b0;
+            run_part_q         <= dll_fo_split[0];
             fo_dll_rd_start[0] <= dll_fo_unacked[0];
           end else if (run_own_go[1] && !run_rd_busy_q[1]) begin
             run_state_q        <= dll_fo_unacked[1] ? RUN_XFER : RUN_WALK;
@@ -615,16 +625,16 @@ module cs_fover #(
             run_dst_q          <= 1'b1;
             run_own_q          <= 1'b1;
             run_own_xfer_q[1]  <= dll_fo_unacked[1];
-            run_part_q         <= 1'b0;
+            run_part_q         <= dll_fo_split[1];
             fo_dll_rd_start[1] <= dll_fo_unacked[1];
           end else if (run_work[0] && dll_fo_active[1] && !run_rd_busy_q[0] && !run_resumed_q[0] &&
-                       !(run_xfered_q[0] && run_xfer_owed[1])) begin
+                       !(run_xfer_owed[1] && (run_xfered_q[0] || run_first))) begin
             run_state_q <= run_xfered_q[0] ? RUN_WALK : RUN_DRAIN;
             run_src_q   <= 1'b0;
             run_dst_q   <= 1'b1;
             run_own_q   <= 1'b0;
           end else if (run_work[1] && dll_fo_active[0] && !run_rd_busy_q[1] && !run_resumed_q[1] &&
-                       !(run_xfered_q[1] && run_xfer_owed[0])) begin
+                       !(run_xfer_owed[0] && (run_xfered_q[1] || !run_first))) begin
             run_state_q <= run_xfered_q[1] ? RUN_WALK : RUN_DRAIN;
             run_src_q   <= 1'b1;
             run_dst_q   <= 1'b0;
@@ -677,14 +687,9 @@ module cs_fover #(
             run_discard_q[run_src_q] <= (run_rd_busy_q[run_src_q] || fo_dll_rd_start[run_src_q]) &&
                 !dll_fo_rd_done[run_src_q];
           end else if (run_xfer_end && run_part_q) begin
-            // The read of a split path ends after its last link. When its
-            // held range goes after the other path's held TLPs, the other
-            // path sends them next.
+            // the read of a split path ends after its last link's range, and
+            // the next read takes whichever range is then the oldest
             run_state_q <= RUN_IDLE;
-            if (run_late_q[run_src_q]) begin
-              run_first_q <= !run_src_q;
-              run_late_q[run_src_q] <= 1'b0;
-            end
           end else if (run_xfer_end) begin
             // the walk waits while the other path still has held tlps to send
             run_state_q <= run_xfer_owed[!run_src_q] ? RUN_IDLE : RUN_WALK;
@@ -712,22 +717,19 @@ module cs_fover #(
         default: run_state_q <= RUN_IDLE;
       endcase
 
-      // A path that goes down while the other is down with work and keeps
-      // copies from its last link holds the oldest TLPs, so they go first.
-      // When it came back with held TLPs of its own and took the other
-      // path's transfer, its held range goes after the other path's held
-      // TLPs. Once its last link's copies are freed, or if it kept none,
-      // the other path goes first.
+      // A path that dies keeping copies of its last link holds the oldest
+      // TLPs, because a live path always sends the oldest range, so that
+      // range goes to the front. A path that died in a transfer while its
+      // own last link's range was behind the other path's keeps its place.
       for (s = 0; s < NP; s = s + 1) begin
-        if (dll_fo_active[s]) run_late_q[s] <= 1'b0;
-        else if (run_late_q[s] && run_settled[s] && !run_note_q[s] && !dll_fo_split[s]) begin
-          run_late_q[s] <= 1'b0;
-          if (run_first_q == s[0]) run_first_q <= !s[0];
-        end
-        if (run_note_q[s] && run_settled[s] && run_last_link[s]) begin
-          run_first_q <= s[0];
-          run_late_q[s] <= run_own_xfer_q[s] && run_first_q != s[0] && run_xfer_owed[1-s] &&
-              !run_late_q[1-s];
+        if (run_note_q[s] && run_settled[s] && run_last_link[s] && !run_behind_q[s]) begin
+          if (s == 0) begin
+            run_ahead_q[{run_own_xfer_q[s], 1'b0}] <= 1'b1;
+            run_ahead_q[{run_own_xfer_q[s], 1'b1}] <= 1'b1;
+          end else begin
+            run_ahead_q[{1'b0, run_own_xfer_q[s]}] <= 1'b0;
+            run_ahead_q[{1'b1, run_own_xfer_q[s]}] <= 1'b0;
+          end
         end
       end
     end

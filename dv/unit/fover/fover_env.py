@@ -163,8 +163,11 @@ class PathModel:
     earlier link and the read port. A DL-down with the hold moves the
     unacknowledged TLPs into the held list, which a resumed link keeps. A
     resumed link that dies while it still holds TLPs keeps its new link's
-    TLPs apart in front of them (split). A read of a split path returns only
-    those, and they are freed first once it has started."""
+    TLPs apart in front of them (split), and a split path can be resumed
+    too. A read of a split path returns only its last link's TLPs, which are
+    freed first, whether the path is dead or reads them itself. A path that
+    dies during that own read keeps its last link's TLPs from the first one
+    whose copy was not acknowledged, and drops the copies."""
 
     def __init__(self, index, rng):
         self.index = index
@@ -178,6 +181,9 @@ class PathModel:
         self.frozen = []
         self.front = []
         self.split_read = False
+        self.own_split = None
+        self.own_split_acked = 0
+        self.own_wait = False
         self.numbering = []
         self.resumes = 0
         self.reading = None
@@ -194,6 +200,7 @@ class PathModel:
         self.purges = 0
         self.frees = 0
         self.read_start_cycle = None
+        self.mute = False
 
     def unacked(self):
         return len(self.frozen) > 0 or len(self.front) > 0 or ((not self.active) and len(self.buffer) > 0)
@@ -203,6 +210,7 @@ class PathModel:
             self.front.pop(0)
             if not self.front:
                 self.split_read = False
+                self.own_split = None
         else:
             self.frozen.pop(0)
             if not self.frozen and self.front:
@@ -444,7 +452,16 @@ class FoverEnv:
                 ort.path_down(p)
                 self.down_cycle[p] = self.cycle
                 path.held = bool(hold >> p & 1)
-                if path.held and path.frozen and path.buffer:
+                if path.own_split is not None and path.own_wait:
+                    path.own_split = None
+                if path.held and path.own_split is not None:
+                    path.front = [list(t) for t in path.own_split[path.own_split_acked:]]
+                    path.split_read = False
+                    path.own_split = None
+                    path.mute = True
+                elif path.held and path.front and path.buffer:
+                    self.fail(f"path {p} died holding the other path's copies ahead of its last link")
+                elif path.held and path.frozen and path.buffer:
                     path.front = path.buffer
                 elif path.held:
                     path.frozen += path.buffer
@@ -474,6 +491,8 @@ class FoverEnv:
                     path.ack_age.pop(0)
                     path.buffer.pop(0)
                     path.acked += 1
+                    if path.own_split is not None and not path.own_wait:
+                        path.own_split_acked += 1
 
         # tlps of sources that stay on a live path keep its buffer busy
         for path in paths:
@@ -554,7 +573,12 @@ class FoverEnv:
             if path.done_pulse:
                 done |= 1 << p
                 path.done_pulse = False
-            if path.reading is not None and path.read_pos < len(path.reading):
+            # a live split port starts its own read once its link holds no
+            # unacknowledged tlp, so that the copies are the only ones behind
+            if path.own_split is not None and path.own_wait and not path.buffer:
+                path.own_wait = False
+            if path.reading is not None and path.read_pos < len(path.reading) and \
+                    not (path.own_split is not None and path.own_wait):
                 if self.rng.random() >= path.read_gap:
                     tlp = path.reading[path.read_pos]
                     beats = path.beats(tlp)
@@ -665,7 +689,11 @@ class FoverEnv:
         free = int(dut.fo_dll_free.value)
         resume = int(dut.fo_dll_resume.value)
         for p, path in enumerate(paths):
-            if free >> p & 1:
+            if free >> p & 1 and path.mute:
+                # frees of copies dropped at the death of an own read of the
+                # last link's range are ignored until the next read
+                path.frees += 1
+            elif free >> p & 1:
                 if not path.frozen and not path.front:
                     self.fail(f"free of path {p}, which holds nothing")
                 else:
@@ -699,6 +727,11 @@ class FoverEnv:
                 path.read_start_cycle = self.cycle
                 path.reading = [list(t) for t in (path.front or path.frozen)]
                 path.split_read = bool(path.front)
+                path.mute = False
+                if path.active and path.front:
+                    path.own_split = [list(t) for t in path.front]
+                    path.own_split_acked = 0
+                    path.own_wait = bool(path.buffer)
                 path.bad_once = {(p, path.reads_started, i) for i in path.bad_plan}
                 path.bad_plan = set()
                 path.read_pos = 0
@@ -717,6 +750,8 @@ class FoverEnv:
                     path.front = []
                     path.numbering = []
                     path.split_read = False
+                    path.own_split = None
+                    path.mute = False
 
         # failover streams
         fo_valid = int(dut.fo_egr_valid.value)
