@@ -1324,6 +1324,134 @@ async def survivor_returns_and_dies_in_split_read(dut):
     await return_dies_again(dut, 491, 1, 1, 1, 2, 0, flap=True)
 
 
+async def held_ranges(dut, seed, first, steps, then, split, survivor_copies=2, survivor_work=True, mode_aa=0):
+    """Path first dies holding W0 to W7, and the survivor dies once it holds
+    survivor_copies of their copies (at once when none, and with no tracked
+    requests unless survivor_work). Each step (path, copies, cycles) brings a
+    path back and kills it again once copies TLPs have committed on its new
+    link, or cycles after it is up. Path then returns last and must carry
+    every held write once and in the original order, then the re-issued
+    reads of both paths. split gives the paths expected to be split before
+    the last return."""
+    env = FoverEnv(dut, seed=seed)
+    rng = random.Random(seed)
+    await env.start()
+    survivor = 1 - first
+    env.active_path = first
+    env.mode_aa = mode_aa
+    env.affinity = (0b1010 if first == 0 else 0b0101) if mode_aa else 0
+    await bring_up(env)
+    writes = [mem_write(0x3_0000 + 0x40 * i, [i], rid=0x0600) for i in range(8)]
+    own = [mem_write(0x4_0000 + 0x40 * i, [0x10 + i], rid=0x0500) for i in range(2)] if mode_aa else []
+    for path, held in ((first, writes), (survivor, own)):
+        env.paths[path].buffer = [list(t) for t in held]
+        env.paths[path].ack_age = [0] * len(held)
+    for p in (0, 1):
+        env.paths[p].ack_delay = 10**9
+        env.egr[p].ready_rate = 0.3
+        if p == first or survivor_work:
+            add_tracked(env, p, rng, 2, 1, start_idx=100 * p, partial=False)
+    reads = [e for e in env.ort.entries.values() if e["kind"] == KIND_RD]
+
+    env.kill(first)
+    await env.run(3)
+    if survivor_copies:
+        await env.run_until(lambda: len(env.paths[survivor].buffer) >= len(own) + survivor_copies, 2000,
+                            "copies on the survivor")
+    env.kill(survivor)
+    await env.run(50)
+
+    for path, copies, cycles in steps:
+        env.revive(path)
+        await env.run_until(lambda: env.paths[path].active, 1000, f"UP{path} back")
+        if copies:
+            await env.run_until(lambda: len(env.paths[path].buffer) >= copies, 3000,
+                                f"{copies} copies on UP{path}")
+        await env.run(cycles)
+        env.kill(path)
+        await env.run(50)
+    held = [(len(env.paths[p].front), len(env.paths[p].frozen)) for p in (0, 1)]
+    cocotb.log.info(f"seed {seed}: last link and held ranges {held}")
+    assert [p for p in (0, 1) if env.paths[p].front] == list(split), f"split paths {held}, {split} expected"
+
+    for e in env.egr:
+        e.received = []
+    # the host acknowledges on the last link, because a split path reads its
+    # own last link's range only once its new link holds no copy unacknowledged
+    env.paths[then].ack_delay = 80
+    env.revive(then)
+    await env.run_until(lambda: env.paths[then].active and not env.busy() and env.status() & 0x30 == 0,
+                        10000, f"every run on UP{then}")
+    got = env.egr[then].received
+    posted = [r["tlp"] for r in got if r["cls"] != CLS_NP]
+    want = own + writes
+    assert posted == want, \
+        f"UP{then} carried {[hex(t[-2]) for t in posted]}, {[hex(t[-2]) for t in want]} expected"
+    first_read = min((i for i, r in enumerate(got) if r["cls"] == CLS_NP), default=len(got))
+    assert all(r["cls"] == CLS_NP for r in got[first_read:]), f"a re-issued read left on UP{then} before a write"
+    assert sorted(tuple((r["tlp"] + [0])[:4]) for r in got[first_read:]) == \
+        sorted(tuple(reissue_header(e["hdr"], e["rem"])) for e in reads), "re-issued reads differ"
+    assert env.paths[0].resumes + env.paths[1].resumes >= 1, "no path was resumed"
+    await env.run(2)
+    bind, hold = env.outputs()
+    assert all(bind[s] == then and hold[s] == 0 for s in SOURCES), \
+        f"sources bound to {bind[2:]} with holds {hold[2:]}, all on UP{then} and free expected"
+    return env
+
+
+@cocotb.test()
+async def split_path_resumed_alone(dut):
+    """The returned path dies in its own transfer while the other path holds
+    nothing, and returns alone: its last link's range, then its held range."""
+    env = await held_ranges(dut, 503, 0, [(0, 3, 0)], 0, [0], survivor_copies=0, survivor_work=False)
+    assert env.paths[0].resumes == 2, "UP0 was not resumed twice"
+    env = await held_ranges(dut, 509, 1, [(1, 2, 0)], 1, [1], survivor_copies=0, survivor_work=False, mode_aa=1)
+    assert env.paths[1].resumes == 2, "UP1 was not resumed twice"
+
+
+@cocotb.test()
+async def split_path_resumed_late(dut):
+    """The returned path dies while it takes the survivor's held TLPs, so its
+    held range goes after theirs, and it returns alone: its last link's range,
+    the survivor's held TLPs, then its own held range."""
+    await held_ranges(dut, 521, 0, [(0, 1, 0)], 0, [0])
+    await held_ranges(dut, 523, 1, [(1, 1, 0)], 1, [1], mode_aa=1)
+    await held_ranges(dut, 541, 0, [(0, 2, 0)], 0, [0])
+
+
+@cocotb.test()
+async def split_path_behind_other_copies(dut):
+    """The split path's last link's range is partly taken by the other path,
+    which dies a few cycles after its first copy. The split path returns: the
+    other path's copies of the first part go first, then the rest of its last
+    link's range, then its held range."""
+    for seed, cycles, work in ((547, 2, False), (557, 5, False), (563, 12, True), (569, 9, True)):
+        await held_ranges(dut, seed, 0, [(0, 6, 0), (1, 1, cycles)], 0, [0], survivor_copies=0,
+                          survivor_work=work)
+    await held_ranges(dut, 571, 1, [(1, 2, 0), (0, 1, 0)], 1, [1], survivor_copies=0, survivor_work=False)
+
+
+@cocotb.test()
+async def both_paths_split(dut):
+    """Both paths come back and die in turn while they hold TLPs of an earlier
+    link, so both are split: the last link's range of the path that died
+    last, the other one's, then the two held ranges. Either path returns."""
+    await held_ranges(dut, 577, 0, [(0, 2, 0), (1, 1, 0)], 0, [0, 1], survivor_copies=3)
+    await held_ranges(dut, 587, 0, [(0, 2, 0), (1, 1, 0)], 1, [0, 1], survivor_copies=3)
+    await held_ranges(dut, 593, 1, [(1, 2, 0), (0, 1, 0)], 0, [0, 1], mode_aa=1)
+    await held_ranges(dut, 599, 1, [(1, 2, 0), (0, 1, 0)], 1, [0, 1], mode_aa=1)
+
+
+@cocotb.test()
+async def split_path_dies_in_own_split_read(dut):
+    """A resumed split path dies while it sends its own last link's range.
+    It keeps that range from the first copy not acknowledged, and the next
+    path to return carries every write once and in order."""
+    await held_ranges(dut, 601, 0, [(0, 3, 0), (0, 1, 0)], 0, [0], survivor_copies=0, survivor_work=False)
+    await held_ranges(dut, 607, 0, [(0, 1, 0), (0, 1, 0)], 1, [0])
+    await held_ranges(dut, 613, 1, [(1, 2, 0), (1, 1, 0)], 0, [1], mode_aa=1)
+
+
 @cocotb.test()
 async def random_kill_and_return(dut):
     """Paths die and return at random, also during transfers and walks. The

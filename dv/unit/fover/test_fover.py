@@ -48,6 +48,11 @@ TESTS = [
     "return_dies_before_survivor_copy",
     "return_dies_in_own_transfer",
     "survivor_returns_and_dies_in_split_read",
+    "split_path_resumed_alone",
+    "split_path_resumed_late",
+    "split_path_behind_other_copies",
+    "both_paths_split",
+    "split_path_dies_in_own_split_read",
     "random_kill_and_return",
 ]
 
