@@ -293,6 +293,10 @@ module cs_fover #(
   wire run_first;
   reg [NP-1:0] run_note_q;
   reg [NP-1:0] run_behind_q;
+  reg [NP-1:0] run_extra_q;
+  wire [NP-1:0] run_extra;
+  reg run_extra_last_q;
+  wire [NP-1:0] run_link_kept;
   wire [NP-1:0] run_last_link;
   reg run_part_q;
   reg run_no_choice_q;
@@ -427,7 +431,7 @@ module cs_fover #(
       // a path is not resumed while the other trains, whether resumed or
       // free to train because it held nothing
       assign run_resume_ok[g] = run_work[g] && run_settled[g] && mac_fo_link_up[g] && !run_rd_busy_q[g] &&
-          !(mac_fo_link_up[1-g] && (run_resumed_q[1-g] || fo_dll_resume[1-g] || !run_work[1-g]));
+          !run_extra[g] && !(mac_fo_link_up[1-g] && (run_resumed_q[1-g] || fo_dll_resume[1-g] || !run_work[1-g]));
 
       // a resumed path is training until it is up or its link drops
       always @(posedge clk or negedge rst_n) begin
@@ -469,6 +473,23 @@ module cs_fover #(
         else if (dll_fo_active[g]) run_behind_q[g] <= dll_fo_split[g] && run_first != g[0];
       end
 
+      // A path that dies behind keeps the other path's copies that its host
+      // has not acknowledged on its link, ahead of its own last link's
+      // range. They are the oldest TLPs, and the path is not resumed while
+      // it holds them, because its data link layer can keep no third range.
+      assign run_link_kept[g] = dll_fo_seq_next[g*CS_SEQ_W+:CS_SEQ_W] - 1'b1 !=
+          dll_fo_seq_acked[g*CS_SEQ_W+:CS_SEQ_W];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) run_extra_q[g] <= 1'b0;
+        else if (dll_fo_active[g] || (run_extra_q[g] && !run_link_kept[g])) run_extra_q[g] <= 1'b0;
+        else if (run_note_q[g] && run_settled[g] && run_behind_q[g] && dll_fo_split[g] && run_link_kept[g])
+          run_extra_q[g] <= 1'b1;
+      end
+
+      // the copies are gone as soon as the last free shows, before the next run
+      assign run_extra[g] = run_extra_q[g] && run_link_kept[g] && !dll_fo_active[g];
+
       // copies sent on the path's last link, ahead of any held range
       assign run_last_link[g] = run_own_xfer_q[g] ? dll_fo_split[g] : dll_fo_unacked[g];
 
@@ -509,9 +530,10 @@ module cs_fover #(
   // last link's range (while split) ahead of its held range. Bit {a, b} of
   // run_ahead_q is set while UP0's range of kind a is ahead of UP1's range
   // of kind b, kind 1 being the last link's range. The oldest range is that
-  // of the path whose front range is ahead.
-  assign run_first = run_xfer_owed[0] && (!run_xfer_owed[1] || run_ahead_q[{dll_fo_split[0], dll_fo_split[1]}]) ?
-      1'b0 : 1'b1;
+  // of the path whose front range is ahead, unless a path holds the other
+  // path's copies ahead of both (the one that died last, when both do).
+  assign run_first = (|run_extra) ? (run_extra[1] && (!run_extra[0] || run_extra_last_q)) :
+      !(run_xfer_owed[0] && (!run_xfer_owed[1] || run_ahead_q[{dll_fo_split[0], dll_fo_split[1]}]));
 
   assign run_abort = (run_state_q == RUN_DRAIN || run_state_q == RUN_WAIT || run_state_q == RUN_XFER ||
       run_state_q == RUN_WALK) && (!dll_fo_active[run_dst_q] || (!run_own_q && dll_fo_active[run_src_q]));
@@ -568,6 +590,7 @@ module cs_fover #(
       run_own_pend_q   <= {NP{1'b0}};
       run_own_xfer_q   <= {NP{1'b0}};
       run_ahead_q      <= {(NP * NP) {1'b0}};
+      run_extra_last_q <= 1'b0;
       run_part_q       <= 1'b0;
       run_no_choice_q  <= 1'b0;
       run_count_q      <= {FO_COUNT_W{1'b0}};
@@ -722,6 +745,7 @@ module cs_fover #(
       // range goes to the front. A path that died in a transfer while its
       // own last link's range was behind the other path's keeps its place.
       for (s = 0; s < NP; s = s + 1) begin
+        if (run_note_q[s] && run_settled[s] && run_behind_q[s]) run_extra_last_q <= s[0];
         if (run_note_q[s] && run_settled[s] && run_last_link[s] && !run_behind_q[s]) begin
           if (s == 0) begin
             run_ahead_q[{run_own_xfer_q[s], 1'b0}] <= 1'b1;

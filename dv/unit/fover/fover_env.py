@@ -167,7 +167,10 @@ class PathModel:
     too. A read of a split path returns only its last link's TLPs, which are
     freed first, whether the path is dead or reads them itself. A path that
     dies during that own read keeps its last link's TLPs from the first one
-    whose copy was not acknowledged, and drops the copies."""
+    whose copy was not acknowledged, and drops the copies. One that dies
+    while it takes the other path's TLPs ahead of its own last link's range
+    keeps the copies not acknowledged on its link, read and freed before
+    everything else, and must not be resumed until they are gone."""
 
     def __init__(self, index, rng):
         self.index = index
@@ -180,6 +183,8 @@ class PathModel:
         self.ack_age = []
         self.frozen = []
         self.front = []
+        self.extra = []
+        self.extra_read = False
         self.split_read = False
         self.own_split = None
         self.own_split_acked = 0
@@ -203,10 +208,15 @@ class PathModel:
         self.mute = False
 
     def unacked(self):
-        return len(self.frozen) > 0 or len(self.front) > 0 or ((not self.active) and len(self.buffer) > 0)
+        return len(self.frozen) > 0 or len(self.front) > 0 or len(self.extra) > 0 or ((not self.active) and len(self.buffer) > 0)
 
     def free(self):
-        if self.front and self.split_read:
+        if self.extra and self.extra_read:
+            self.extra.pop(0)
+            self.acked += 1
+            if not self.extra:
+                self.extra_read = False
+        elif self.front and self.split_read:
             self.front.pop(0)
             if not self.front:
                 self.split_read = False
@@ -441,7 +451,9 @@ class FoverEnv:
         hold = int(dut.fo_dll_hold.value)
         for path in paths:
             if path.numbering:
-                if path.front:
+                if path.extra:
+                    path.extra += path.numbering
+                elif path.front:
                     path.front += path.numbering
                 else:
                     path.frozen += path.numbering
@@ -460,7 +472,7 @@ class FoverEnv:
                     path.own_split = None
                     path.mute = True
                 elif path.held and path.front and path.buffer:
-                    self.fail(f"path {p} died holding the other path's copies ahead of its last link")
+                    path.extra = path.buffer
                 elif path.held and path.frozen and path.buffer:
                     path.front = path.buffer
                 elif path.held:
@@ -529,10 +541,11 @@ class FoverEnv:
         # path state
         dut.dll_fo_active.value = sum(int(path.active) << p for p, path in enumerate(paths))
         dut.mac_fo_link_up.value = sum(int(path.phys) << p for p, path in enumerate(paths))
-        dut.dll_fo_rply_empty.value = sum(int(not path.buffer and not path.frozen and not path.front) << p
+        dut.dll_fo_rply_empty.value = sum(int(not path.buffer and not path.frozen and not path.front and
+                                              not path.extra) << p
                                           for p, path in enumerate(paths))
         dut.dll_fo_unacked.value = sum(int(path.unacked()) << p for p, path in enumerate(paths))
-        dut.dll_fo_split.value = sum(int(bool(path.front)) << p for p, path in enumerate(paths))
+        dut.dll_fo_split.value = sum(int(bool(path.front or path.extra)) << p for p, path in enumerate(paths))
         idle = 0
         for p, path in enumerate(paths):
             if path.active or self.down_cycle[p] is None or \
@@ -544,7 +557,7 @@ class FoverEnv:
                                     for p, path in enumerate(paths))
 
         # sequence numbers: the buffer holds the unacknowledged tlps
-        dut.dll_fo_seq_next.value = sum(((path.acked + len(path.buffer)) % 4096) << (12 * p)
+        dut.dll_fo_seq_next.value = sum(((path.acked + len(path.buffer) + len(path.extra)) % 4096) << (12 * p)
                                         for p, path in enumerate(paths))
         dut.dll_fo_seq_acked.value = sum(((path.acked - 1) % 4096) << (12 * p) for p, path in enumerate(paths))
 
@@ -699,6 +712,8 @@ class FoverEnv:
                 else:
                     path.free()
                 path.frees += 1
+            if resume >> p & 1 and path.extra:
+                self.fail(f"path {p} resumed while it holds the other path's copies")
             if resume >> p & 1 and path.held:
                 path.held = False
                 path.resumes += 1
@@ -725,10 +740,11 @@ class FoverEnv:
                     self.fail(f"read of live path {p} started without held tlps")
                 path.reads_started += 1
                 path.read_start_cycle = self.cycle
-                path.reading = [list(t) for t in (path.front or path.frozen)]
-                path.split_read = bool(path.front)
+                path.reading = [list(t) for t in (path.extra or path.front or path.frozen)]
+                path.extra_read = bool(path.extra)
+                path.split_read = bool(path.front) and not path.extra
                 path.mute = False
-                if path.active and path.front:
+                if path.active and path.front and not path.extra:
                     path.own_split = [list(t) for t in path.front]
                     path.own_split_acked = 0
                     path.own_wait = bool(path.buffer)
@@ -748,6 +764,8 @@ class FoverEnv:
                     path.ack_age = []
                     path.frozen = []
                     path.front = []
+                    path.extra = []
+                    path.extra_read = False
                     path.numbering = []
                     path.split_read = False
                     path.own_split = None

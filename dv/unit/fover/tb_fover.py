@@ -1324,7 +1324,8 @@ async def survivor_returns_and_dies_in_split_read(dut):
     await return_dies_again(dut, 491, 1, 1, 1, 2, 0, flap=True)
 
 
-async def held_ranges(dut, seed, first, steps, then, split, survivor_copies=2, survivor_work=True, mode_aa=0):
+async def held_ranges(dut, seed, first, steps, then, split, survivor_copies=2, survivor_work=True, mode_aa=0,
+                      waiting=None):
     """Path first dies holding W0 to W7, and the survivor dies once it holds
     survivor_copies of their copies (at once when none, and with no tracked
     requests unless survivor_work). Each step (path, copies, cycles) brings a
@@ -1332,7 +1333,8 @@ async def held_ranges(dut, seed, first, steps, then, split, survivor_copies=2, s
     link, or cycles after it is up. Path then returns last and must carry
     every held write once and in the original order, then the re-issued
     reads of both paths. split gives the paths expected to be split before
-    the last return."""
+    the last return. The link of path waiting returns before it, and that
+    path must stay down."""
     env = FoverEnv(dut, seed=seed)
     rng = random.Random(seed)
     await env.start()
@@ -1370,9 +1372,16 @@ async def held_ranges(dut, seed, first, steps, then, split, survivor_copies=2, s
         await env.run(cycles)
         env.kill(path)
         await env.run(50)
-    held = [(len(env.paths[p].front), len(env.paths[p].frozen)) for p in (0, 1)]
+    held = [(len(env.paths[p].extra), len(env.paths[p].front), len(env.paths[p].frozen)) for p in (0, 1)]
     cocotb.log.info(f"seed {seed}: last link and held ranges {held}")
     assert [p for p in (0, 1) if env.paths[p].front] == list(split), f"split paths {held}, {split} expected"
+
+    if waiting is not None:
+        resumes = env.paths[waiting].resumes
+        env.revive(waiting)
+        await env.run(400)
+        assert not env.paths[waiting].active and env.paths[waiting].resumes == resumes, \
+            f"UP{waiting} came back holding the other path's copies"
 
     for e in env.egr:
         e.received = []
@@ -1392,6 +1401,17 @@ async def held_ranges(dut, seed, first, steps, then, split, survivor_copies=2, s
     assert sorted(tuple((r["tlp"] + [0])[:4]) for r in got[first_read:]) == \
         sorted(tuple(reissue_header(e["hdr"], e["rem"])) for e in reads), "re-issued reads differ"
     assert env.paths[0].resumes + env.paths[1].resumes >= 1, "no path was resumed"
+    if waiting is not None:
+        # the waiting path comes back once every run has ended, and its
+        # sources move back to it
+
+        def settled():
+            bind, hold = env.outputs()
+            return env.paths[waiting].active and not env.busy() and \
+                all(hold[s] == 0 and bind[s] == env.mode_target(s) for s in SOURCES)
+
+        await env.run_until(settled, 3000, f"sources back on their targets with UP{waiting} up")
+        return env
     await env.run(2)
     bind, hold = env.outputs()
     assert all(bind[s] == then and hold[s] == 0 for s in SOURCES), \
@@ -1450,6 +1470,18 @@ async def split_path_dies_in_own_split_read(dut):
     await held_ranges(dut, 601, 0, [(0, 3, 0), (0, 1, 0)], 0, [0], survivor_copies=0, survivor_work=False)
     await held_ranges(dut, 607, 0, [(0, 1, 0), (0, 1, 0)], 1, [0])
     await held_ranges(dut, 613, 1, [(1, 2, 0), (1, 1, 0)], 0, [1], mode_aa=1)
+
+
+@cocotb.test()
+async def split_path_dies_behind_other_range(dut):
+    """A split path returns behind the other path's copies and dies while it
+    takes them, so it holds copies of the other path's TLPs ahead of its last
+    link's range. It is not resumed while it holds them, and the other path,
+    once back, sends them first, then the rest in order."""
+    await held_ranges(dut, 617, 0, [(0, 6, 0), (1, 1, 2), (0, 1, 0)], 1, [0], survivor_copies=0,
+                      survivor_work=False, waiting=0)
+    await held_ranges(dut, 619, 0, [(0, 6, 0), (1, 1, 2), (0, 1, 0)], 1, [0], survivor_copies=0)
+    await held_ranges(dut, 631, 1, [(1, 2, 0), (0, 1, 0), (1, 1, 0)], 0, [1], waiting=1, mode_aa=1)
 
 
 @cocotb.test()

@@ -53,6 +53,7 @@ TESTS = [
     "split_path_behind_other_copies",
     "both_paths_split",
     "split_path_dies_in_own_split_read",
+    "split_path_dies_behind_other_range",
     "random_kill_and_return",
 ]
 
