@@ -161,40 +161,59 @@ until the held TLPs are across and every copy has committed and freed its held
 TLP, and in the non-posted class until the walk has ended. The copies may use
 the reserve of the data link layer's replay buffer, and new TLPs must not.
 
-A path that goes down while the other path is down with work, and keeps
-unacknowledged TLPs of its last link, holds the oldest TLPs: copies of the
-other path's TLPs and, in active/active mode, the TLPs of its own sources.
-The TLPs of the other path that were not yet copied follow them. Once its
-DL-down has settled the engine notes that path as the one whose TLPs go
-first. A path that keeps nothing of its last link leaves the order as it
-was. When the path that came back is the one whose TLPs go first, its own
-transfer comes first and the transfer from the other path follows.
-Otherwise the transfer from the other path comes first, and its own held
-TLPs follow.
+The TLPs held by the two paths form one list of ranges, oldest first. A
+dead path holds its held range. A path that came back and died again before
+its own transfer ended (split) also holds the copies kept from its last
+link, its last link's range, ahead of its held range. A live path always
+sends the oldest range, so a path that dies keeping unacknowledged copies of
+its last link holds the oldest TLPs, and the range it keeps goes to the
+front of the list. The rest of the list keeps its order. A path that keeps
+nothing of its last link leaves the list as it was. The new range is placed
+once the DL-down has settled.
 
-A path that came back and dies again before its own transfer has ended
-holds TLPs of two links (split). The copies kept from its last link always
-go first. The place of its held range depends on what that link carried.
+The order is kept in ``run_ahead_q``, one bit for each pair of a range of
+UP0 and a range of UP1, which is set while the UP0 range is ahead. A path's
+last link's range is always ahead of its own held range, so the four bits
+give every order of up to four ranges. The oldest range is the front range
+(the last link's range while ``dll_fo_split`` is high) of the path whose
+front range is ahead, or that of the only path with a range.
 
-======================================  =====================================
-last link of the split path carried     transfers, in order
-======================================  =====================================
-copies of its own held TLPs, or of the  its last link, its held range, the
-other path's TLPs and then of its own   other path's held TLPs
-copies of the other path's held TLPs    its last link, the other path's held
-only                                    TLPs, its held range
-======================================  =====================================
+=============================  ==============================================
+oldest range belongs to        next step
+=============================  ==============================================
+the path that came back        its own run reads the range onto its own link
+the dead path                  a failover run reads the range onto the path
+                               that came back, or onto a live path
+=============================  ==============================================
 
-The data link layer ends the read of a split port after its last link, and
-the port stays split until every TLP of that read has been freed. A failover
-run from a split path therefore sends only its last link, returns to IDLE at
-the end of XFER and moves no source. When its held range goes after the
-other path's held TLPs, the other path's TLPs go first from then on. Its
-held range follows in a later run, which drains, transfers, walks and
-purges as usual. A run abandoned before the last link has crossed leaves the
-path split, and the next run from it reads the rest of its last link. A
-path that died again with nothing kept from its last link is not split, and
-its held range keeps its place.
+The data link layer ends the read of a split port after its last link's
+range, on either link, and frees that range first. The port stays split
+until every TLP of that read has been freed. A run that reads a last link's
+range therefore returns to IDLE at the end of XFER and moves no source, and
+the next read takes whichever range is then the oldest. A run abandoned
+before the range has crossed leaves the path split, and the next read of it
+takes the rest of the range. A held range is read, walked and purged as
+usual.
+
+For example, UP0 dies holding its held range H0, and UP1 dies holding copies
+of the front of H0, which become its held range H1 at the front. UP0 comes
+back, takes part of H1 and dies, so its copies become its last link's range
+L0 and the list is L0, H1, H0. If UP1 then comes back, takes part of L0 and
+dies, both paths are split and the list is L1, L0, H1, H0. Whichever path
+comes back next sends the four ranges in that order, reading its own and
+taking the other path's in turn.
+
+A split path whose last link's range is not the oldest (the other path holds
+copies of its front) takes the other path's range first. If it dies during
+that transfer with copies on its link that its host has not acknowledged,
+its data link layer keeps them on that link, ahead of its last link's range.
+They are the oldest TLPs. The engine notes the path at the settle of its
+DL-down (``run_extra_q``, while ``dll_fo_seq_next`` and ``dll_fo_seq_acked``
+show an unacknowledged TLP), sends them first by a failover run from it, and
+does not resume it while it holds them, because its data link layer can
+keep no further range. When both paths hold such copies, those of the path
+that died last go first. A path that died behind the other path's range
+with nothing left on its link keeps its place in the list.
 
 Every transfer ends before either walk starts. A run whose transfer ends while
 the other path still has held TLPs to send returns to IDLE without walking.
@@ -210,11 +229,9 @@ mode.
 Only one path is resumed at a time, so that every transfer runs on one link.
 A resumed path whose link drops before it is in DL_Active is held again by
 its data link layer and needs a new resume, so it never comes up holding TLPs
-while the other path was resumed in the meantime. A split path
-(``dll_fo_split``) is never resumed. It waits for the other path and is
-failed over onto it.
-When both links report ``link_up`` in the same cycle, the path holding the
-older copies is resumed. A path is not resumed while the other one trains,
+while the other path was resumed in the meantime. A split path is resumed
+like any other. When both links report ``link_up`` in the same cycle, the
+path holding the oldest range is resumed. A path is not resumed while the other one trains,
 either because it was resumed (from the cycle of its ``fo_dll_resume``) or
 because it held nothing and needs no resume. The path left down keeps its held TLPs, stays in DL_Inactive, and is
 failed over onto the returning path like any dead path, in the order above.
@@ -397,8 +414,8 @@ mac_fo_link_up        in     2       ``link_up`` of the UP0 and UP1 MACs
 dll_fo_active         in     2       the upstream path is in DL_Active
 dll_fo_rply_empty     in     2       the path's replay buffer holds no
                                      unacknowledged or held TLP
-dll_fo_split          in     2       the path died again while it held
-                                     TLPs, and is never resumed
+dll_fo_split          in     2       the path holds copies kept from its
+                                     last link ahead of its held range
 dll_fo_seq_next       in     24      per path, the sequence number its next
                                      TLP will take
 dll_fo_seq_acked      in     24      per path, the last sequence number the
@@ -494,12 +511,14 @@ A move waits for the host's acknowledgement of every TLP sent on the old
 path before the source stopped, not only of the source's own TLPs, so it
 takes at least the host's ACK latency.
 
-A split path is never resumed. When the other path never comes back, it
-stays down with its link up. When the other path returns, takes the split
-path's last link and dies with copies of it on its new link while it still
-holds TLPs of its first link, both paths are split and neither is resumed,
-so upstream traffic stays held. This was found by reasoning and has no test
-in the suite.
+A path that holds the other path's copies ahead of its last link's range is
+not resumed. When only its link returns, it stays down with its link up
+until the other path's link returns. When the other path is then resumed,
+is itself split behind them, and dies while it takes them with copies
+unacknowledged on its link, both paths hold such copies and neither is
+resumed, so upstream traffic stays held. That takes four DL-downs, each
+during a transfer (``split_path_dies_behind_other_range`` covers the first
+three).
 
 A path that came back as the source of the last transfer takes the transfer
 from the other path before its own. Its own held TLPs stay in its replay
