@@ -163,8 +163,14 @@ class PathModel:
     earlier link and the read port. A DL-down with the hold moves the
     unacknowledged TLPs into the held list, which a resumed link keeps. A
     resumed link that dies while it still holds TLPs keeps its new link's
-    TLPs apart in front of them (split). A read of a split path returns only
-    those, and they are freed first once it has started."""
+    TLPs apart in front of them (split), and a split path can be resumed
+    too. A read of a split path returns only its last link's TLPs, which are
+    freed first, whether the path is dead or reads them itself. A path that
+    dies during that own read keeps its last link's TLPs from the first one
+    whose copy was not acknowledged, and drops the copies. One that dies
+    while it takes the other path's TLPs ahead of its own last link's range
+    keeps the copies not acknowledged on its link, read and freed before
+    everything else, and must not be resumed until they are gone."""
 
     def __init__(self, index, rng):
         self.index = index
@@ -177,7 +183,12 @@ class PathModel:
         self.ack_age = []
         self.frozen = []
         self.front = []
+        self.extra = []
+        self.extra_read = False
         self.split_read = False
+        self.own_split = None
+        self.own_split_acked = 0
+        self.own_wait = False
         self.numbering = []
         self.resumes = 0
         self.reading = None
@@ -194,15 +205,22 @@ class PathModel:
         self.purges = 0
         self.frees = 0
         self.read_start_cycle = None
+        self.mute = False
 
     def unacked(self):
-        return len(self.frozen) > 0 or len(self.front) > 0 or ((not self.active) and len(self.buffer) > 0)
+        return len(self.frozen) > 0 or len(self.front) > 0 or len(self.extra) > 0 or ((not self.active) and len(self.buffer) > 0)
 
     def free(self):
-        if self.front and self.split_read:
+        if self.extra and self.extra_read:
+            self.extra.pop(0)
+            self.acked += 1
+            if not self.extra:
+                self.extra_read = False
+        elif self.front and self.split_read:
             self.front.pop(0)
             if not self.front:
                 self.split_read = False
+                self.own_split = None
         else:
             self.frozen.pop(0)
             if not self.frozen and self.front:
@@ -433,7 +451,9 @@ class FoverEnv:
         hold = int(dut.fo_dll_hold.value)
         for path in paths:
             if path.numbering:
-                if path.front:
+                if path.extra:
+                    path.extra += path.numbering
+                elif path.front:
                     path.front += path.numbering
                 else:
                     path.frozen += path.numbering
@@ -444,7 +464,16 @@ class FoverEnv:
                 ort.path_down(p)
                 self.down_cycle[p] = self.cycle
                 path.held = bool(hold >> p & 1)
-                if path.held and path.frozen and path.buffer:
+                if path.own_split is not None and path.own_wait:
+                    path.own_split = None
+                if path.held and path.own_split is not None:
+                    path.front = [list(t) for t in path.own_split[path.own_split_acked:]]
+                    path.split_read = False
+                    path.own_split = None
+                    path.mute = True
+                elif path.held and path.front and path.buffer:
+                    path.extra = path.buffer
+                elif path.held and path.frozen and path.buffer:
                     path.front = path.buffer
                 elif path.held:
                     path.frozen += path.buffer
@@ -474,6 +503,8 @@ class FoverEnv:
                     path.ack_age.pop(0)
                     path.buffer.pop(0)
                     path.acked += 1
+                    if path.own_split is not None and not path.own_wait:
+                        path.own_split_acked += 1
 
         # tlps of sources that stay on a live path keep its buffer busy
         for path in paths:
@@ -510,10 +541,11 @@ class FoverEnv:
         # path state
         dut.dll_fo_active.value = sum(int(path.active) << p for p, path in enumerate(paths))
         dut.mac_fo_link_up.value = sum(int(path.phys) << p for p, path in enumerate(paths))
-        dut.dll_fo_rply_empty.value = sum(int(not path.buffer and not path.frozen and not path.front) << p
+        dut.dll_fo_rply_empty.value = sum(int(not path.buffer and not path.frozen and not path.front and
+                                              not path.extra) << p
                                           for p, path in enumerate(paths))
         dut.dll_fo_unacked.value = sum(int(path.unacked()) << p for p, path in enumerate(paths))
-        dut.dll_fo_split.value = sum(int(bool(path.front)) << p for p, path in enumerate(paths))
+        dut.dll_fo_split.value = sum(int(bool(path.front or path.extra)) << p for p, path in enumerate(paths))
         idle = 0
         for p, path in enumerate(paths):
             if path.active or self.down_cycle[p] is None or \
@@ -525,7 +557,7 @@ class FoverEnv:
                                     for p, path in enumerate(paths))
 
         # sequence numbers: the buffer holds the unacknowledged tlps
-        dut.dll_fo_seq_next.value = sum(((path.acked + len(path.buffer)) % 4096) << (12 * p)
+        dut.dll_fo_seq_next.value = sum(((path.acked + len(path.buffer) + len(path.extra)) % 4096) << (12 * p)
                                         for p, path in enumerate(paths))
         dut.dll_fo_seq_acked.value = sum(((path.acked - 1) % 4096) << (12 * p) for p, path in enumerate(paths))
 
@@ -554,7 +586,12 @@ class FoverEnv:
             if path.done_pulse:
                 done |= 1 << p
                 path.done_pulse = False
-            if path.reading is not None and path.read_pos < len(path.reading):
+            # a live split port starts its own read once its link holds no
+            # unacknowledged tlp, so that the copies are the only ones behind
+            if path.own_split is not None and path.own_wait and not path.buffer:
+                path.own_wait = False
+            if path.reading is not None and path.read_pos < len(path.reading) and \
+                    not (path.own_split is not None and path.own_wait):
                 if self.rng.random() >= path.read_gap:
                     tlp = path.reading[path.read_pos]
                     beats = path.beats(tlp)
@@ -665,12 +702,18 @@ class FoverEnv:
         free = int(dut.fo_dll_free.value)
         resume = int(dut.fo_dll_resume.value)
         for p, path in enumerate(paths):
-            if free >> p & 1:
+            if free >> p & 1 and path.mute:
+                # frees of copies dropped at the death of an own read of the
+                # last link's range are ignored until the next read
+                path.frees += 1
+            elif free >> p & 1:
                 if not path.frozen and not path.front:
                     self.fail(f"free of path {p}, which holds nothing")
                 else:
                     path.free()
                 path.frees += 1
+            if resume >> p & 1 and path.extra:
+                self.fail(f"path {p} resumed while it holds the other path's copies")
             if resume >> p & 1 and path.held:
                 path.held = False
                 path.resumes += 1
@@ -697,8 +740,14 @@ class FoverEnv:
                     self.fail(f"read of live path {p} started without held tlps")
                 path.reads_started += 1
                 path.read_start_cycle = self.cycle
-                path.reading = [list(t) for t in (path.front or path.frozen)]
-                path.split_read = bool(path.front)
+                path.reading = [list(t) for t in (path.extra or path.front or path.frozen)]
+                path.extra_read = bool(path.extra)
+                path.split_read = bool(path.front) and not path.extra
+                path.mute = False
+                if path.active and path.front and not path.extra:
+                    path.own_split = [list(t) for t in path.front]
+                    path.own_split_acked = 0
+                    path.own_wait = bool(path.buffer)
                 path.bad_once = {(p, path.reads_started, i) for i in path.bad_plan}
                 path.bad_plan = set()
                 path.read_pos = 0
@@ -715,8 +764,12 @@ class FoverEnv:
                     path.ack_age = []
                     path.frozen = []
                     path.front = []
+                    path.extra = []
+                    path.extra_read = False
                     path.numbering = []
                     path.split_read = False
+                    path.own_split = None
+                    path.mute = False
 
         # failover streams
         fo_valid = int(dut.fo_egr_valid.value)
