@@ -354,6 +354,9 @@ module cs_switch #(
   wire [CS_NUM_UP-1:0] up_ort_park_room;
   wire [CS_NUM_UP-1:0] ort_up_lk_park;
   wire [CS_NUM_UP-1:0] ort_up_lk_path;
+  wire [CS_NUM_UP-1:0] ort_up_lk_moved;
+  wire [CS_NUM_UP-1:0] ort_up_reuse_valid;
+  wire [CS_NUM_UP*CS_KEY_W-1:0] ort_up_reuse_key;
   wire [CS_NUM_UP*CS_NUM_UP-1:0] up_park_path;
   wire [CS_NUM_UP-1:0] up_ort_ln_taken;
   wire [CS_NUM_UP*CS_CLS_W-1:0] up_ort_ln_cls;
@@ -650,6 +653,9 @@ module cs_switch #(
       /* verilator lint_on UNUSEDSIGNAL */
       wire ort_ing_lk_park_w;
       wire ort_ing_lk_path_w;
+      wire ort_ing_lk_moved_w;
+      wire [CS_NUM_UP-1:0] ort_ing_reuse_valid_w;
+      wire [CS_NUM_UP*CS_KEY_W-1:0] ort_ing_reuse_key_w;
       wire [CS_NUM_UP-1:0] fo_park_discard_w;
       /* verilator lint_on UNUSEDSIGNAL */
       wire ing_voq_drop_valid;
@@ -718,6 +724,9 @@ module cs_switch #(
         assign up_ort_park_room[port] = ing_ort_park_room_w;
         assign ort_ing_lk_park_w = ort_up_lk_park[port];
         assign ort_ing_lk_path_w = ort_up_lk_path[port];
+        assign ort_ing_lk_moved_w = ort_up_lk_moved[port];
+        assign ort_ing_reuse_valid_w = ort_up_reuse_valid;
+        assign ort_ing_reuse_key_w = ort_up_reuse_key;
         assign fo_park_discard_w = fo_ing_discard;
         assign up_park_path[port*CS_NUM_UP+:CS_NUM_UP] = ing_park_path_w;
         assign up_ort_ln_taken[port] = ing_voq_link_valid;
@@ -781,6 +790,9 @@ module cs_switch #(
         assign fo_discard_w = 1'b0;
         assign ort_ing_lk_park_w = 1'b0;
         assign ort_ing_lk_path_w = 1'b0;
+        assign ort_ing_lk_moved_w = 1'b0;
+        assign ort_ing_reuse_valid_w = {CS_NUM_UP{1'b0}};
+        assign ort_ing_reuse_key_w = {CS_NUM_UP * CS_KEY_W{1'b0}};
         assign fo_park_discard_w = {CS_NUM_UP{1'b0}};
         assign fo_egr_valid_w = 1'b0;
         assign fo_egr_sop_w = 1'b0;
@@ -946,10 +958,13 @@ module cs_switch #(
           .ort_ing_lk_wait     (ort_ing_lk_wait[port]),
           .ort_ing_lk_park     (ort_ing_lk_park_w),
           .ort_ing_lk_path     (ort_ing_lk_path_w),
+          .ort_ing_lk_moved    (ort_ing_lk_moved_w),
           .ort_ing_lk_tbl      (ort_ing_lk_tbl[4*port+:4]),
           .ort_ing_lk_idx      (ort_ing_lk_idx[UPW*port+:UPW]),
           .ort_ing_lk_last     (ort_ing_lk_last[port]),
           .ort_ing_cl_void     (ort_ing_cl_void[port]),
+          .ort_ing_reuse_valid (ort_ing_reuse_valid_w),
+          .ort_ing_reuse_key   (ort_ing_reuse_key_w),
           .ing_ort_cl_valid    (ing_ort_cl_valid[port]),
           .ing_ort_cl_tbl      (ing_ort_cl_tbl[4*port+:4]),
           .ing_ort_cl_idx      (ing_ort_cl_idx[UPW*port+:UPW]),
@@ -1265,10 +1280,13 @@ module cs_switch #(
       .ort_ing_lk_wait     (1'b0),
       .ort_ing_lk_park     (1'b0),
       .ort_ing_lk_path     (1'b0),
+      .ort_ing_lk_moved    (1'b0),
       .ort_ing_lk_tbl      (4'd0),
       .ort_ing_lk_idx      ({UPW{1'b0}}),
       .ort_ing_lk_last     (1'b0),
       .ort_ing_cl_void     (1'b0),
+      .ort_ing_reuse_valid ({CS_NUM_UP{1'b0}}),
+      .ort_ing_reuse_key   ({CS_NUM_UP * CS_KEY_W{1'b0}}),
       .ing_ort_cl_valid    (),
       .ing_ort_cl_tbl      (),
       .ing_ort_cl_idx      (),
@@ -1643,10 +1661,13 @@ module cs_switch #(
       .ort_ing_lk_wait    (ort_ing_lk_wait),
       .ort_ing_lk_park    (ort_up_lk_park),
       .ort_ing_lk_path    (ort_up_lk_path),
+      .ort_ing_lk_moved   (ort_up_lk_moved),
       .ort_ing_lk_tbl     (ort_ing_lk_tbl),
       .ort_ing_lk_idx     (ort_ing_lk_idx),
       .ort_ing_lk_last    (ort_ing_lk_last),
       .ort_ing_cl_void    (ort_ing_cl_void),
+      .ort_ing_reuse_valid(ort_up_reuse_valid),
+      .ort_ing_reuse_key  (ort_up_reuse_key),
       .ing_ort_cl_valid   (ing_ort_cl_valid),
       .ing_ort_cl_tbl     (ing_ort_cl_tbl),
       .ing_ort_cl_idx     (ing_ort_cl_idx),

@@ -40,6 +40,9 @@ module cs_ing_chk #(
     input wire park_put,
     input wire [2:0] park_count,
     input wire [1:0] park_hold,
+    input wire [1:0] queue_hold,
+    input wire       queue_hold_own,
+    input wire       ing_ort_lk_final,
     input wire       park_op_link,
     input wire       park_op_dropped,
 
@@ -256,7 +259,12 @@ module cs_ing_chk #(
   a_park_alone :
   assert property (@(posedge clk) disable iff (!rst_n || !$sampled(
       reset_seen
-  )) ort_ing_lk_park |-> ort_ing_lk_done && !ort_ing_lk_hit && !ort_ing_lk_wait);
+  )) ort_ing_lk_park |-> ort_ing_lk_done && !ort_ing_lk_hit);
+  // a lookup the ingress gives up neither passes nor parks
+  a_given_up :
+  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(
+      reset_seen
+  )) ing_ort_lk_valid && ing_ort_lk_final |-> ##CS_ORT_LK_LAT !ort_ing_lk_hit && !ort_ing_lk_park);
 
   // every park answer the ingress keeps finds a free slot
   a_park_room :
@@ -264,12 +272,17 @@ module cs_ing_chk #(
       reset_seen
   )) park_put |-> park_count < 3'd4);
 
-  // a drain is held only by parked TLPs, and none that a discard drops
-  // leaves for the queues
+  // A drain is held only by parked TLPs and kept entries of the TLP queue,
+  // and none that a discard drops leaves for the queues. A kept entry never
+  // belongs to the port's own path.
   a_park_held :
   assert property (@(posedge clk) disable iff (!rst_n || !$sampled(
       reset_seen
-  )) park_hold != 2'b00 |-> park_count != 3'd0);
+  )) park_hold != 2'b00 |-> park_count != 3'd0 || queue_hold != 2'b00);
+  a_kept_other_path :
+  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(
+      reset_seen
+  )) !queue_hold_own);
   a_park_discard_dropped :
   assert property (@(posedge clk) disable iff (!rst_n || !$sampled(
       reset_seen
@@ -315,6 +328,9 @@ bind cs_ing cs_ing_chk #(
     .park_put            (u_link.park_put),
     .park_count          (u_link.park_count),
     .park_hold           (u_link.park_hold),
+    .queue_hold          (u_link.queue_hold),
+    .queue_hold_own      (u_link.queue_hold[PORT==1]),
+    .ing_ort_lk_final    (ing_ort_lk_final),
     .park_op_link        (u_link.op_link),
     .park_op_dropped     (u_link.park_run[u_link.retry_slot_q] && u_link.park_discard[u_link.op_path]),
     .in_tlp_q            (u_rx.in_tlp_q),

@@ -122,8 +122,7 @@ module cs_ort_tbl_chk #(
 endmodule
 
 module cs_ort_chk #(
-    parameter integer NUM_SLOTS = 8,
-    parameter integer XWAIT = 4096
+    parameter integer NUM_SLOTS = 8
 ) (
     input logic                        clk,
     input logic                        rst_n,
@@ -145,6 +144,7 @@ module cs_ort_chk #(
     input logic [       NUM_SLOTS+1:0] dec_block,
     input logic [                 1:0] xw_wait,
     input logic [                 1:0] lk_retry_p1,
+    input logic [                 1:0] lk_look_p1,
     input logic [                 1:0] ing_ort_park_room,
     input logic [                 1:0] ort_ing_lk_park
 );
@@ -208,38 +208,19 @@ module cs_ort_chk #(
           ort_ing_lk_last[g] |-> ort_ing_lk_hit[g]);
     end
 
-    // A later peer part stops waiting for its earlier parts XWAIT cycles
-    // after its first wait, counted from its compare cycle until a lookup of
-    // the ingress other than a retry of a parked part is answered otherwise.
-    for (g = 0; g < 2; g = g + 1) begin : g_xwait
-      logic        run_q;
-      logic [15:0] age_q;
-
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          run_q <= 1'b0;
-          age_q <= '0;
-        end else if (lk_valid_p1[g] && !dec_block[g] && !xw_wait[g] && !lk_retry_p1[g]) begin
-          run_q <= 1'b0;
-          age_q <= '0;
-        end else if (xw_wait[g] && !run_q) begin
-          run_q <= 1'b1;
-          age_q <= 16'd1;
-        end else if (run_q && !(&age_q)) begin
-          age_q <= age_q + 16'd1;
-        end
-      end
-
-      a_xwait_bound :
-      assert property (@(posedge clk) disable iff (!rst_n || !$sampled(reset_seen))
-          xw_wait[g] && run_q |-> age_q < 16'(XWAIT));
-
+    for (g = 0; g < 2; g = g + 1) begin : g_peer
+      // a later part that waits for a park slot is told so with the wait
       a_xwait_answer :
       assert property (@(posedge clk) disable iff (!rst_n || !$sampled(reset_seen))
-          xw_wait[g] |=> ort_ing_lk_wait[g]);
+          xw_wait[g] |=> ort_ing_lk_wait[g] && ort_ing_lk_park[g]);
 
-      // A park answer is the only answer. A new part is parked only into room
-      // that the ingress reported in its compare cycle, and never right after
+      // a lookup that its ingress gives up is stale or forced to wait
+      a_given_up :
+      assert property (@(posedge clk) disable iff (!rst_n || !$sampled(reset_seen))
+          lk_valid_p1[g] && !lk_look_p1[g] |=> !ort_ing_lk_hit[g] && !ort_ing_lk_park[g]);
+
+      // A park answer takes no hold. A new part is parked only into room that
+      // the ingress reported in its compare cycle, and never right after
       // another new part was parked.
       logic answer_new_q;
       logic room_q;
@@ -253,17 +234,17 @@ module cs_ort_chk #(
         end else begin
           answer_new_q <= lk_valid_p1[g] && !lk_retry_p1[g];
           room_q       <= ing_ort_park_room[g];
-          parked_new_q <= ort_ing_lk_park[g] && answer_new_q;
+          parked_new_q <= ort_ing_lk_park[g] && !ort_ing_lk_wait[g] && answer_new_q;
         end
       end
 
       a_park_alone :
       assert property (@(posedge clk) disable iff (!rst_n || !$sampled(reset_seen))
-          ort_ing_lk_park[g] |-> ort_ing_lk_done[g] && !ort_ing_lk_hit[g] && !ort_ing_lk_wait[g]);
+          ort_ing_lk_park[g] |-> ort_ing_lk_done[g] && !ort_ing_lk_hit[g]);
 
       a_park_room :
       assert property (@(posedge clk) disable iff (!rst_n || !$sampled(reset_seen))
-          ort_ing_lk_park[g] && answer_new_q |-> room_q && !parked_new_q);
+          ort_ing_lk_park[g] && !ort_ing_lk_wait[g] && answer_new_q |-> room_q && !parked_new_q);
     end
   endgenerate
 
@@ -302,8 +283,7 @@ bind cs_ort_tbl cs_ort_tbl_chk #(
 );
 
 bind cs_ort cs_ort_chk #(
-    .NUM_SLOTS(NUM_SLOTS),
-    .XWAIT    (CS_ORT_XWAIT)
+    .NUM_SLOTS(NUM_SLOTS)
 ) u_cs_ort_chk (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -325,6 +305,7 @@ bind cs_ort cs_ort_chk #(
     .dec_block       (dec_block),
     .xw_wait         (xw_wait),
     .lk_retry_p1     (lk_retry_p1),
+    .lk_look_p1      (lk_look_p1),
     .ing_ort_park_room(ing_ort_park_room),
     .ort_ing_lk_park (ort_ing_lk_park)
 );

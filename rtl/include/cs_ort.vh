@@ -22,10 +22,6 @@ localparam integer CS_ORT_STALE_CNT_W = 16;
 // request was sent, so 20,000 to 30,000 cycles at 400 MHz (50 to 75 us).
 localparam integer CS_ORT_QUAR_TICK = 10000;
 
-// A later part of a redirected peer read that arrives on the other upstream
-// port ahead of its earlier parts waits at most this many cycles for them.
-localparam integer CS_ORT_XWAIT = 4096;
-
 // request header fields of the 128-bit header, dword 0 in bits 31:0
 /* verilator lint_off UNUSEDSIGNAL */  // the functions take the whole header
 function automatic [CS_TAG_W-1:0] cs_ort_req_tag;
@@ -39,6 +35,19 @@ function automatic [CS_KEY_W-1:0] cs_ort_req_key;
   input [CS_HDR_BITS-1:0] hdr;
   begin
     cs_ort_req_key = {hdr[32+CS_H1_RID_LSB+:CS_RID_W], cs_ort_req_tag(hdr)};
+  end
+endfunction
+
+// key of a completion, from its first three header dwords
+function automatic [CS_KEY_W-1:0] cs_ort_cpl_key;
+  input [95:0] hdr;
+  begin
+    cs_ort_cpl_key = {
+      hdr[64+CS_C2_RID_LSB+:CS_RID_W],
+      hdr[CS_H0_T9_BIT],
+      hdr[CS_H0_T8_BIT],
+      hdr[64+CS_C2_TAG_LSB+:8]
+    };
   end
 endfunction
 

@@ -51,10 +51,13 @@ module cs_ing #(
     ort_ing_lk_wait,
     ort_ing_lk_park,
     ort_ing_lk_path,
+    ort_ing_lk_moved,
     ort_ing_lk_tbl,
     ort_ing_lk_idx,
     ort_ing_lk_last,
     ort_ing_cl_void,
+    ort_ing_reuse_valid,
+    ort_ing_reuse_key,
     ing_ort_cl_valid,
     ing_ort_cl_tbl,
     ing_ort_cl_idx,
@@ -157,10 +160,13 @@ module cs_ing #(
   input wire ort_ing_lk_wait;
   input wire ort_ing_lk_park;
   input wire ort_ing_lk_path;
+  input wire ort_ing_lk_moved;
   input wire [CS_ING_TBL_W-1:0] ort_ing_lk_tbl;
   input wire [CS_ORT_UP_IDX_W-1:0] ort_ing_lk_idx;
   input wire ort_ing_lk_last;
   input wire ort_ing_cl_void;
+  input wire [CS_NUM_UP-1:0] ort_ing_reuse_valid;
+  input wire [CS_NUM_UP*CS_KEY_W-1:0] ort_ing_reuse_key;
   output wire ing_ort_cl_valid;
   output wire [CS_ING_TBL_W-1:0] ing_ort_cl_tbl;
   output wire [CS_ORT_UP_IDX_W-1:0] ing_ort_cl_idx;
@@ -452,10 +458,13 @@ module cs_ing #(
       .ort_ing_lk_wait     (ort_ing_lk_wait),
       .ort_ing_lk_park     (ort_ing_lk_park),
       .ort_ing_lk_path     (ort_ing_lk_path),
+      .ort_ing_lk_moved    (ort_ing_lk_moved),
       .ort_ing_lk_tbl      (ort_ing_lk_tbl),
       .ort_ing_lk_idx      (ort_ing_lk_idx),
       .ort_ing_lk_last     (ort_ing_lk_last),
       .ort_ing_cl_void     (ort_ing_cl_void),
+      .ort_ing_reuse_valid (ort_ing_reuse_valid),
+      .ort_ing_reuse_key   (ort_ing_reuse_key),
       .ing_ort_cl_valid    (ing_ort_cl_valid),
       .ing_ort_cl_tbl      (ing_ort_cl_tbl),
       .ing_ort_cl_idx      (ing_ort_cl_idx),

@@ -49,10 +49,13 @@ module cs_ing_link #(
     ort_ing_lk_wait,
     ort_ing_lk_park,
     ort_ing_lk_path,
+    ort_ing_lk_moved,
     ort_ing_lk_tbl,
     ort_ing_lk_idx,
     ort_ing_lk_last,
     ort_ing_cl_void,
+    ort_ing_reuse_valid,
+    ort_ing_reuse_key,
     ing_ort_cl_valid,
     ing_ort_cl_tbl,
     ing_ort_cl_idx,
@@ -148,12 +151,15 @@ module cs_ing_link #(
   input wire ort_ing_lk_wait;
   input wire ort_ing_lk_park;
   input wire ort_ing_lk_path;
+  input wire ort_ing_lk_moved;
   input wire [TBL_W-1:0] ort_ing_lk_tbl;
   input wire [IDX_W-1:0] ort_ing_lk_idx;
   /* verilator lint_off UNUSEDSIGNAL */  // the tracker marks a byte count mismatch stale itself
   input wire ort_ing_lk_last;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire ort_ing_cl_void;
+  input wire [CS_NUM_UP-1:0] ort_ing_reuse_valid;
+  input wire [CS_NUM_UP*CS_KEY_W-1:0] ort_ing_reuse_key;
   output wire ing_ort_cl_valid;
   output wire [TBL_W-1:0] ing_ort_cl_tbl;
   output wire [IDX_W-1:0] ing_ort_cl_idx;
@@ -211,9 +217,21 @@ module cs_ing_link #(
   reg info_lk_park[0:DEPTH-1];
   /* verilator lint_off UNUSEDSIGNAL */  // only an upstream ingress parks
   reg info_lk_path[0:DEPTH-1];
+  reg info_lk_moved[0:DEPTH-1];
   /* verilator lint_on UNUSEDSIGNAL */
   reg [TBL_W-1:0] info_lk_tbl[0:DEPTH-1];
   reg [IDX_W-1:0] info_lk_idx[0:DEPTH-1];
+  // later parts waiting for a park slot, entries of a dead link and given
+  // up, and entries whose key a new request uses
+  reg [DEPTH-1:0] xw_q;
+  reg [DEPTH-1:0] dead_q;
+  reg [DEPTH-1:0] lost_q;
+  reg [DEPTH-1:0] reuse_q;
+  reg [DEPTH-1:0] entry_live;
+  reg [DEPTH-1:0] entry_ok;
+  reg [DEPTH-1:0] entry_kept;
+  reg [DEPTH-1:0] entry_reused;
+  reg [CS_NUM_UP-1:0] queue_hold;
   reg [CS_ER_W-1:0] end_mem[0:DEPTH-1];
   reg [DEPTH-1:0] ecrc_mem;
   reg [CELLS_W-1:0] cells_mem[0:DEPTH-1];
@@ -286,12 +304,12 @@ module cs_ing_link #(
   // park slots of an upstream ingress
   wire [PARK_CNT_W-1:0] park_count;
   wire [CS_ING_CPL_HDR_W-1:0] park_retry_hdr;
-  wire park_retry_final;
   wire [CS_DESC_DATA_W-1:0] park_take_desc;
   wire [CS_IR_RCRED_W-1:0] park_take_rcred;
   wire park_take_ecrc;
   wire [CS_ING_PARK-1:0] park_path;
   wire [CS_ING_PARK-1:0] park_kept;
+  wire [CS_ING_PARK-1:0] park_ended;
   reg [PARK_CNT_W-1:0] park_owed_q;
   reg [HITS_W-1:0] open_hits_q;
   reg retry_busy_q;
@@ -356,8 +374,12 @@ module cs_ing_link #(
   // applied in the output stage, where the tracker shows it for this close.
   wire stale = (h_act == CS_ACT_FWD) && h_lk && !h_hit && !info_lk_park[rd];
   // TLPs left in a dead upstream port when the failover stopped waiting for
-  // it are dropped, so that no completion leaves after the tracker walk
-  wire discard = ing_discard && !h_inj;
+  // it are dropped, so that no completion leaves after the tracker walk,
+  // unless the tracker placed their reads on the other path
+  wire h_dead = dead_q[rd] || ing_discard;
+  wire h_keep = IS_UP && h_lk && info_lk_done[rd] && (h_hit || info_lk_park[rd]) && !lost_q[rd] &&
+      entry_ok[rd];
+  wire discard = h_dead && !h_inj && !h_keep;
   reg [2:0] verdict;
   always @(*) begin
     if (e[CS_ER_BAD_BIT] || discard) verdict = V_SILENT;
@@ -422,7 +444,40 @@ module cs_ing_link #(
     end
   end
   wire drop_any = |drop_mask;
-  assign park_hold = {|(park_run & park_path), |(park_run & ~park_path)};
+
+  // Entries of the TLP queue that outlive the port's link. Every entry is
+  // marked dead while the failover engine discards the port. A dead entry
+  // whose answer placed its read on the other path, with no copy owed, is
+  // kept as long as that path is not discarded: a later part that waits for
+  // a park slot, has a park answer or has hit. It belongs to the run of that
+  // path like a kept parked TLP. Any other answer of a dead entry loses it
+  // for good, so that a later return of the path cannot revive it.
+  wire [PW:0] queued = info_wr_q - info_rd_q;
+  reg [PW-1:0] offset;
+  integer n;
+  integer u;
+  always @(*) begin
+    queue_hold = {CS_NUM_UP{1'b0}};
+    for (n = 0; n < DEPTH; n = n + 1) begin
+      offset = n[PW-1:0] - rd;
+      entry_live[n] = {1'b0, offset} < queued;
+      entry_ok[n] = (info_lk_path[n] != OWN_PATH) && !info_lk_moved[n] &&
+          !park_discard[info_lk_path[n]];
+      entry_kept[n] = IS_UP && entry_live[n] && dead_q[n] && !lost_q[n] && entry_ok[n] &&
+          (xw_q[n] || (info_lk_done[n] && (info_lk_hit[n] || info_lk_park[n])));
+      queue_hold[1] = queue_hold[1] || (entry_kept[n] && info_lk_path[n]);
+      queue_hold[0] = queue_hold[0] || (entry_kept[n] && !info_lk_path[n]);
+      entry_reused[n] = 1'b0;
+      for (u = 0; u < CS_NUM_UP; u = u + 1) begin
+        if (IS_UP && ort_ing_reuse_valid[u] && cs_ort_cpl_key(
+                info_mem[n][CS_IR_HDR_LSB+:CS_ING_CPL_HDR_W]
+            ) == ort_ing_reuse_key[u*CS_KEY_W+:CS_KEY_W])
+          entry_reused[n] = 1'b1;
+      end
+    end
+  end
+
+  assign park_hold = {|(park_run & park_path), |(park_run & ~park_path)} | queue_hold;
 
   // A parked TLP that hit on its retry is linked complete and closes good,
   // and one that turned stale is dropped. A parked TLP of a run whose path
@@ -431,10 +486,11 @@ module cs_ing_link #(
   // slot. The head waits while such a move is pending.
   wire op_path = park_path[retry_slot_q];
   wire op_quiet = op_quiet_q || (park_run[retry_slot_q] && park_discard[op_path]);
+  wire op_ended = park_ended[retry_slot_q];
   wire op_sel = op_pend_q && !open_q;
   wire op_go = op_sel && (!stall || op_quiet) && ort_free && !drop_hold;
-  wire op_link = op_go && op_hit_q && !op_quiet;
-  wire op_stale = op_go && !op_hit_q && !op_quiet;
+  wire op_link = op_go && op_hit_q && !op_quiet && !op_ended;
+  wire op_stale = op_go && !op_quiet && (!op_hit_q || op_ended);
   wire op_close = op_go && op_hit_q;
   wire op_release = op_go && !op_link;
   wire [NCELLS_W-1:0] op_ncells = park_take_desc[CS_D_NCELLS_LSB+:NCELLS_W];
@@ -565,6 +621,12 @@ module cs_ing_link #(
   wire [PW-1:0] lk_entry = lk_ptr_q[PW-1:0];
   wire lk_pending = lk_ptr_q != info_wr_q;
   wire lk_needed = info_mem[lk_entry][CS_IR_LK_BIT] && !info_lk_done[lk_entry];
+
+  // A waiting later part is given up, and asks the tracker with
+  // ing_ort_lk_final set, once a new request has taken its key or its dead
+  // entry is lost.
+  wire give_up = IS_UP && xw_q[lk_entry] && (reuse_q[lk_entry] || entry_reused[lk_entry] ||
+      (dead_q[lk_entry] && (lost_q[lk_entry] || !entry_ok[lk_entry])));
   wire [PW:0] answer_entry = lk_pipe_entry_q[LK_STAGES-1];
   wire answer_live = lk_pipe_valid_q[LK_STAGES-1] && ort_ing_lk_done && !lk_pipe_discard_q[LK_STAGES-1]
                    && !lk_pipe_retry_q[LK_STAGES-1];
@@ -706,7 +768,7 @@ module cs_ing_link #(
   // Room for a park answer counts the answers already given and not yet
   // parked. The tracker sees it a cycle late and gives no park answer in the
   // cycle after one, which covers the answer it is about to see.
-  wire owed_up = answer_live && ort_ing_lk_park;
+  wire owed_up = answer_live && ort_ing_lk_park && !ort_ing_lk_wait;
   wire owed_down = finish && h_park;
   wire [PARK_CNT_W-1:0] owed_next = park_owed_q + {{PARK_CNT_W - 1{1'b0}}, owed_up}
                                   - {{PARK_CNT_W - 1{1'b0}}, owed_down};
@@ -726,7 +788,8 @@ module cs_ing_link #(
           .RCRED_W(CS_IR_RCRED_W),
           .HDR_LSB(CS_D_HDR_LSB),
           .LK_W   (CS_ING_CPL_HDR_W),
-          .AGE_W  ($clog2(CS_ORT_XWAIT))
+          .KEY_W  (CS_KEY_W),
+          .NREUSE (CS_NUM_UP)
       ) u_park (
           .clk             (clk),
           .rst_n           (rst_n),
@@ -734,16 +797,20 @@ module cs_ing_link #(
           .park_in_rcred   (h_rcred),
           .park_in_ecrc    (ecrc_err),
           .park_in_path    (info_lk_path[rd]),
+          .park_in_kept    (h_dead),
+          .park_in_ended   (reuse_q[rd] || entry_reused[rd]),
           .park_link_down  (cred_ing_rx_clr),
           .park_put        (park_put),
           .park_take       (op_go),
           .park_take_slot  (retry_slot_q),
+          .park_reuse_valid(ort_ing_reuse_valid),
+          .park_reuse_key  (ort_ing_reuse_key),
           .park_count      (park_count),
           .park_path       (park_path),
           .park_kept       (park_kept),
+          .park_ended      (park_ended),
           .park_retry_slot (retry_sel),
           .park_retry_hdr  (park_retry_hdr),
-          .park_retry_final(park_retry_final),
           .park_take_desc  (park_take_desc),
           .park_take_rcred (park_take_rcred),
           .park_take_ecrc  (park_take_ecrc)
@@ -751,14 +818,39 @@ module cs_ing_link #(
     end else begin : g_no_park
       assign park_count = {PARK_CNT_W{1'b0}};
       assign park_retry_hdr = {CS_ING_CPL_HDR_W{1'b0}};
-      assign park_retry_final = 1'b0;
       assign park_take_desc = {CS_DESC_DATA_W{1'b0}};
       assign park_take_rcred = {CS_IR_RCRED_W{1'b0}};
       assign park_take_ecrc = 1'b0;
       assign park_path = {CS_ING_PARK{1'b0}};
       assign park_kept = {CS_ING_PARK{1'b0}};
+      assign park_ended = {CS_ING_PARK{1'b0}};
     end
   endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xw_q    <= {DEPTH{1'b0}};
+      dead_q  <= {DEPTH{1'b0}};
+      lost_q  <= {DEPTH{1'b0}};
+      reuse_q <= {DEPTH{1'b0}};
+    end else begin
+      for (n = 0; n < DEPTH; n = n + 1) begin
+        if (rec_valid_p3 && info_wr_q[PW-1:0] == n[PW-1:0]) begin
+          xw_q[n]    <= 1'b0;
+          dead_q[n]  <= ing_discard;
+          lost_q[n]  <= 1'b0;
+          reuse_q[n] <= 1'b0;
+        end else begin
+          if (IS_UP && answer_live && ort_ing_lk_wait && ort_ing_lk_park &&
+              answer_entry[PW-1:0] == n[PW-1:0])
+            xw_q[n] <= 1'b1;
+          if (ing_discard) dead_q[n] <= 1'b1;
+          if (dead_q[n] && (xw_q[n] || info_lk_done[n]) && !entry_ok[n]) lost_q[n] <= 1'b1;
+          if (entry_reused[n]) reuse_q[n] <= 1'b1;
+        end
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -828,11 +920,15 @@ module cs_ing_link #(
       cells_n_mem[cells_wr_q[PW-1:0]] <= crec_ncells;
     end
     if (answer_live && !ort_ing_lk_wait) begin
-      info_lk_hit[answer_entry[PW-1:0]]  <= ort_ing_lk_hit;
-      info_lk_park[answer_entry[PW-1:0]] <= IS_UP && ort_ing_lk_park;
-      info_lk_path[answer_entry[PW-1:0]] <= ort_ing_lk_path;
-      info_lk_tbl[answer_entry[PW-1:0]]  <= ort_ing_lk_tbl;
-      info_lk_idx[answer_entry[PW-1:0]]  <= ort_ing_lk_idx;
+      info_lk_hit[answer_entry[PW-1:0]]   <= ort_ing_lk_hit;
+      info_lk_park[answer_entry[PW-1:0]]  <= IS_UP && ort_ing_lk_park;
+      info_lk_path[answer_entry[PW-1:0]]  <= ort_ing_lk_path;
+      info_lk_moved[answer_entry[PW-1:0]] <= ort_ing_lk_moved;
+      info_lk_tbl[answer_entry[PW-1:0]]   <= ort_ing_lk_tbl;
+      info_lk_idx[answer_entry[PW-1:0]]   <= ort_ing_lk_idx;
+    end else if (answer_live && ort_ing_lk_park) begin
+      info_lk_path[answer_entry[PW-1:0]]  <= ort_ing_lk_path;
+      info_lk_moved[answer_entry[PW-1:0]] <= ort_ing_lk_moved;
     end
     if (retry_go) begin
       ing_ort_lk_hdr <= park_retry_hdr;
@@ -993,7 +1089,7 @@ module cs_ing_link #(
       release_idx_q <= ort_ing_lk_idx;
       ing_ort_lk_valid <= issue || retry_go;
       ing_ort_lk_retry <= retry_go;
-      ing_ort_lk_final <= retry_go && park_retry_final;
+      ing_ort_lk_final <= (retry_go && park_ended[retry_sel]) || (issue && give_up);
       if (retry_go) ing_ort_lk_upalso <= 1'b0;
       else if (issue) ing_ort_lk_upalso <= info_mem[lk_entry][CS_IR_UPALSO_BIT];
       lk_pipe_valid_q <= {lk_pipe_valid_q[LK_STAGES-2:0], issue || retry_go};

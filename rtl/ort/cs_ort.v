@@ -25,10 +25,13 @@ module cs_ort #(
     ort_ing_lk_wait,
     ort_ing_lk_park,
     ort_ing_lk_path,
+    ort_ing_lk_moved,
     ort_ing_lk_tbl,
     ort_ing_lk_idx,
     ort_ing_lk_last,
     ort_ing_cl_void,
+    ort_ing_reuse_valid,
+    ort_ing_reuse_key,
     ing_ort_cl_valid,
     ing_ort_cl_tbl,
     ing_ort_cl_idx,
@@ -108,8 +111,6 @@ module cs_ort #(
   localparam integer FO_CHK = CS_FO_CHK_N;
   localparam integer NS = NUM_SLOTS + 3;
   localparam integer DIW = CS_DESC_IDX_W;
-  localparam integer XWAIT_W = $clog2(CS_ORT_XWAIT);
-  localparam integer XWAIT_LAST = CS_ORT_XWAIT - 1;
 
   input wire clk;
   input wire rst_n;
@@ -133,7 +134,8 @@ module cs_ort #(
   input wire [NP*TBL_W-1:0] ing_ort_lk_tbl;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [NP-1:0] ing_ort_lk_upalso;
-  // retries of TLPs parked at UP0 and UP1, and room for a park
+  // retries of TLPs parked at UP0 and UP1, lookups given up, and room for a
+  // park
   input wire [CS_NUM_UP-1:0] ing_ort_lk_retry;
   input wire [CS_NUM_UP-1:0] ing_ort_lk_final;
   input wire [CS_NUM_UP-1:0] ing_ort_park_room;
@@ -141,12 +143,16 @@ module cs_ort #(
   output reg [NP-1:0] ort_ing_lk_hit;
   output reg [NP-1:0] ort_ing_lk_wait;
   output reg [CS_NUM_UP-1:0] ort_ing_lk_park;
-  // path of the entry a park answer met
+  // path of the entry an answer met, and whether it owes copies
   output reg [CS_NUM_UP-1:0] ort_ing_lk_path;
+  output reg [CS_NUM_UP-1:0] ort_ing_lk_moved;
   output reg [NP*TBL_W-1:0] ort_ing_lk_tbl;
   output reg [NP*UPW-1:0] ort_ing_lk_idx;
   output reg [NP-1:0] ort_ing_lk_last;
   output wire [NP-1:0] ort_ing_cl_void;
+  // keys checked at the upstream egresses, for the parts the ingresses hold
+  output reg [CS_NUM_UP-1:0] ort_ing_reuse_valid;
+  output reg [CS_NUM_UP*CS_KEY_W-1:0] ort_ing_reuse_key;
   input wire [NP-1:0] ing_ort_cl_valid;
   /* verilator lint_off UNUSEDSIGNAL */  // kept from the answer, the checker compares
   input wire [NP*TBL_W-1:0] ing_ort_cl_tbl;
@@ -306,13 +312,11 @@ module cs_ort #(
   reg     [         CS_NUM_UP-1:0] xw_park;
   reg     [         CS_NUM_UP-1:0] xw_park_new;
   reg     [         CS_NUM_UP-1:0] lk_retry_p1;
-  reg     [         CS_NUM_UP-1:0] lk_final_p1;
+  reg     [         CS_NUM_UP-1:0] lk_look_p1;
   reg     [         CS_NUM_UP-1:0] park_given_q;
   reg     [         CS_NUM_UP-1:0] xw_seen_q;
   reg     [         CS_NUM_UP-1:0] xw_end_q;
   reg     [         CS_NUM_UP-1:0] xw_run_q;
-  reg     [           XWAIT_W-1:0] xw_count_q       [0:CS_NUM_UP-1];
-  wire    [         CS_NUM_UP-1:0] xw_full;
   reg     [               UPW-1:0] xw_idx_q         [0:CS_NUM_UP-1];
   reg     [         CS_NUM_UP-1:0] xw_ended_q;
   reg                              xw_cp_valid_q;
@@ -398,13 +402,16 @@ module cs_ort #(
     end
   end
 
+  // A lookup that its ingress gives up is kept from the table compare, so it
+  // meets no entry and is stale. The valid is registered apart to keep the
+  // mask off the compare.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lk_retry_p1 <= {CS_NUM_UP{1'b0}};
-      lk_final_p1 <= {CS_NUM_UP{1'b0}};
+      lk_look_p1  <= {CS_NUM_UP{1'b0}};
     end else begin
       lk_retry_p1 <= ing_ort_lk_valid[CS_NUM_UP-1:0] & ing_ort_lk_retry;
-      lk_final_p1 <= ing_ort_lk_valid[CS_NUM_UP-1:0] & ing_ort_lk_final;
+      lk_look_p1  <= ing_ort_lk_valid[CS_NUM_UP-1:0] & ~ing_ort_lk_final;
     end
   end
 
@@ -473,19 +480,17 @@ module cs_ort #(
 
   // A later part of a redirected peer read that comes up ahead of its
   // earlier parts on the other upstream port is parked by its ingress while
-  // it has room, and otherwise waits at the lookup, at most CS_ORT_XWAIT
-  // cycles in all. A retry of a parked part parks it again until its final
-  // retry, which is stale unless it hits. The room seen is a cycle old, so
-  // no park is given in the cycle after one.
+  // it has room, and otherwise waits at the lookup. A retry of a parked part
+  // parks it again. The room seen is a cycle old, so no park is given in the
+  // cycle after one.
   always @* begin
     for (k = 0; k < CS_NUM_UP; k = k + 1) begin
       xw_cand[k] = lk_valid_p1[k] && lk_peer_p1[k] && !lk_any[k] && !own_hold[k] && up_hit[k] &&
           up_above[k] && !up_quar[k] && !up_locked[k] && !up_taken[k] && !up_behind[k] &&
           !dec_block[k];
       xw_park_new[k] = xw_cand[k] && !lk_retry_p1[k] && ing_ort_park_room[k] && !park_given_q[k];
-      xw_park[k] = xw_park_new[k] || (xw_cand[k] && lk_retry_p1[k] && !lk_final_p1[k]);
-      xw_wait[k] = xw_cand[k] && !lk_retry_p1[k] && !xw_park_new[k] && !xw_full[k] &&
-          !xw_ended_q[k];
+      xw_park[k] = xw_park_new[k] || (xw_cand[k] && lk_retry_p1[k]);
+      xw_wait[k] = xw_cand[k] && !lk_retry_p1[k] && !xw_park_new[k] && !xw_ended_q[k];
     end
   end
 
@@ -514,37 +519,24 @@ module cs_ort #(
     end
   end
 
-  // The count runs from the first wait of this kind until a lookup of the
-  // ingress answers anything else. The two lookups forced to wait behind a
-  // wait, a full hold queue and the retries of parked parts leave it
-  // running. Its events are registered to keep the count off the compare,
-  // and the two forced waits cover the cycle it starts late.
+  // The wait runs from its first answer until a lookup of the ingress
+  // answers anything else. The two lookups forced to wait behind a wait, a
+  // full hold queue and the retries of parked parts leave it running. Its
+  // events are registered to keep them off the compare.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       xw_seen_q <= {CS_NUM_UP{1'b0}};
       xw_end_q  <= {CS_NUM_UP{1'b0}};
       xw_run_q  <= {CS_NUM_UP{1'b0}};
-      for (k = 0; k < CS_NUM_UP; k = k + 1) xw_count_q[k] <= {XWAIT_W{1'b0}};
     end else begin
       xw_seen_q <= xw_wait;
       xw_end_q  <= lk_valid_p1[CS_NUM_UP-1:0] & ~dec_block[CS_NUM_UP-1:0] & ~xw_wait & ~lk_retry_p1;
       for (k = 0; k < CS_NUM_UP; k = k + 1) begin
-        if (xw_end_q[k]) begin
-          xw_run_q[k]   <= 1'b0;
-          xw_count_q[k] <= {XWAIT_W{1'b0}};
-        end else if (xw_seen_q[k] || xw_run_q[k]) begin
-          xw_run_q[k] <= 1'b1;
-          if (!xw_full[k]) xw_count_q[k] <= xw_count_q[k] + 1'b1;
-        end
+        if (xw_end_q[k]) xw_run_q[k] <= 1'b0;
+        else if (xw_seen_q[k]) xw_run_q[k] <= 1'b1;
       end
     end
   end
-
-  generate
-    for (g = 0; g < CS_NUM_UP; g = g + 1) begin : g_xwait
-      assign xw_full[g] = xw_count_q[g] == XWAIT_LAST[XWAIT_W-1:0];
-    end
-  endgenerate
 
   // decisions of the compare stage
   always @* begin
@@ -611,6 +603,7 @@ module cs_ort #(
       ort_ing_lk_wait  <= {NP{1'b0}};
       ort_ing_lk_park  <= {CS_NUM_UP{1'b0}};
       ort_ing_lk_path  <= {CS_NUM_UP{1'b0}};
+      ort_ing_lk_moved <= {CS_NUM_UP{1'b0}};
       park_given_q     <= {CS_NUM_UP{1'b0}};
       ort_ing_lk_last  <= {NP{1'b0}};
       ort_ing_lk_tbl   <= {NP * TBL_W{1'b0}};
@@ -621,8 +614,10 @@ module cs_ort #(
       ort_ing_lk_done <= lk_valid_p1;
       ort_ing_lk_hit <= dec_grant;
       ort_ing_lk_wait <= dec_wait;
-      ort_ing_lk_park <= xw_park;
+      // park with wait: the later part waits for a free park slot
+      ort_ing_lk_park <= xw_park | xw_wait;
       ort_ing_lk_path <= up_path[CS_NUM_UP-1:0];
+      ort_ing_lk_moved <= up_copy[CS_NUM_UP-1:0];
       park_given_q <= xw_park_new;
       ort_ing_lk_last <= lk_last & dec_grant;
       ort_ing_lk_idx <= dec_idx;
@@ -636,6 +631,14 @@ module cs_ort #(
       end
     end
   end
+
+  // key checks of the upstream egresses, new requests and polls alike
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ort_ing_reuse_valid <= {CS_NUM_UP{1'b0}};
+    else ort_ing_reuse_valid <= egr_ort_qk_valid[CS_NUM_UP-1:0];
+  end
+
+  always @(posedge clk) ort_ing_reuse_key <= egr_ort_qk_key[0+:CS_NUM_UP*CS_KEY_W];
 
   // Stale answers are only counted here. The ingress raises the error event
   // at its verdict, where an LCRC or ECRC failure of the same TLP is known
@@ -899,7 +902,7 @@ module cs_ort #(
       .tbl_key_hdr   (egr_ort_key_hdr[0+:2*CS_HDR_BITS]),
       .tbl_free_valid(egr_ort_free_valid[1:0]),
       .tbl_free_idx  (egr_ort_free_idx[0+:2*UPW]),
-      .tbl_lk_valid  ({sh_valid_p1, lk_valid_p1[1:0]}),
+      .tbl_lk_valid  ({sh_valid_p1, lk_look_p1}),
       .tbl_lk_key    ({sh_key_p1, lk_key[0+:2*CS_KEY_W]}),
       .tbl_lk_bcnt   ({sh_bcnt_p1, lk_bcnt[0+:2*CS_BCNT_W]}),
       .tbl_lk_any    ({sh_any_p1, lk_any[1:0]}),

@@ -45,6 +45,9 @@ module cs_ing_tb;
   wire P``_ing_ort_park_room; \
   reg  P``_ort_ing_lk_park; \
   reg  P``_ort_ing_lk_path; \
+  reg  P``_ort_ing_lk_moved; \
+  reg  [1:0] P``_ort_ing_reuse_valid; \
+  reg  [51:0] P``_ort_ing_reuse_key; \
   reg  P``_fo_ing_discard; \
   reg  [1:0] P``_fo_ing_park_discard; \
   wire [1:0] P``_ing_fo_park_path; \
@@ -140,6 +143,9 @@ module cs_ing_tb;
       .ing_ort_park_room(P``_ing_ort_park_room), \
       .ort_ing_lk_park(P``_ort_ing_lk_park), \
       .ort_ing_lk_path(P``_ort_ing_lk_path), \
+      .ort_ing_lk_moved(P``_ort_ing_lk_moved), \
+      .ort_ing_reuse_valid(P``_ort_ing_reuse_valid), \
+      .ort_ing_reuse_key(P``_ort_ing_reuse_key), \
       .ort_ing_lk_done(P``_ort_ing_lk_done), \
       .ort_ing_lk_hit(P``_ort_ing_lk_hit), \
       .ort_ing_lk_wait(P``_ort_ing_lk_wait), \

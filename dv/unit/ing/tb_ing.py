@@ -91,6 +91,7 @@ class Tracker:
         self.last_park = None
         self.parks = 0
         self.retries = []
+        self.given_up = []
 
     def add(self, rid, tag, parts, table=0):
         index = len(self.by_index)
@@ -120,6 +121,7 @@ class Tracker:
         if key in self.peer:
             answer = self._answer_peer(key, hdr, cycle, retry, final, room)
             answer["path"] = self.peer[key]["path"]
+            answer["moved"] = int(self.peer[key].get("moved", False))
         else:
             answer = self._answer(hdr, table, upalso)
             answer["park"] = 0
@@ -133,6 +135,9 @@ class Tracker:
         if retry:
             self.retries.append((cycle, key, final))
         entry = self.peer[key]
+        if final:
+            self.given_up.append((cycle, key))
+            return miss()
         bcnt = ((hdr >> 32) & 0xFFF) or 4096
         length = (hdr & 0x3FF) or 1024
         carried = 4 * length - (dword2_laddr(hdr) & 3)
@@ -147,13 +152,14 @@ class Tracker:
             return dict(hit=1, wait=0, park=0, tbl=0, idx=entry["index"])
         if bcnt < rem:
             if retry:
-                return miss(park=0 if final else 1)
+                return miss(park=1)
             # the room the ingress shows lags the answers of the last two cycles
             if room and (self.last_park is None or cycle - self.last_park > 2):
                 self.last_park = cycle
                 self.parks += 1
                 return miss(park=1)
-            return miss(wait=1)
+            # wait with park: the part waits for a park slot
+            return miss(wait=1, park=1)
         return miss()
 
     def _answer(self, hdr, table, upalso):
@@ -219,6 +225,7 @@ class Env:
     def clear(self):
         self.send = deque()
         self.inject = deque()
+        self.reuse = deque()
         self.accepted = []
         self.beats = deque()
         self.links = []
@@ -296,6 +303,9 @@ class Env:
         d.ort_ing_lk_wait.value = 0
         d.ort_ing_lk_park.value = 0
         d.ort_ing_lk_path.value = 0
+        d.ort_ing_lk_moved.value = 0
+        d.ort_ing_reuse_valid.value = 0
+        d.ort_ing_reuse_key.value = 0
         d.fo_ing_discard.value = 0
         d.fo_ing_park_discard.value = 0
         d.ort_ing_lk_tbl.value = 0
@@ -376,6 +386,7 @@ class Env:
                 d.ort_ing_lk_wait.value = answer["wait"]
                 d.ort_ing_lk_park.value = answer["park"]
                 d.ort_ing_lk_path.value = answer.get("path", 0)
+                d.ort_ing_lk_moved.value = answer.get("moved", 0)
                 d.ort_ing_lk_tbl.value = answer["tbl"]
                 d.ort_ing_lk_idx.value = answer["idx"]
             else:
@@ -385,6 +396,12 @@ class Env:
                 d.ort_ing_lk_park.value = 0
             if not IS_MGMT:
                 d.ort_ing_cl_void.value = int(self.tracker.head_void())
+            # keys checked at an upstream egress, one a cycle
+            if self.reuse:
+                d.ort_ing_reuse_valid.value = 1
+                d.ort_ing_reuse_key.value = self.reuse.popleft()
+            else:
+                d.ort_ing_reuse_valid.value = 0
             # ordering queues
             d.voq_ing_link_ready.value = 1 if self.rng.random() < self.ready_rate else 0
             d.voq_ing_link_idx.value = self.link_idx
@@ -1324,46 +1341,46 @@ async def test_park_pass(dut):
 
 
 @ing_test
-async def test_park_stale_and_bound(dut):
+async def test_park_stale_and_long(dut):
     """A parked part whose read is freed meanwhile is stale on its next
-    retry. A parked part whose earlier parts never come is retried for the
-    last time 4,096 cycles after it was parked and is then stale. Both are
-    dropped, counted and logged like any stale completion, and the TLPs
-    behind them pass at once."""
+    retry, and is dropped, counted and logged like any stale completion. A
+    parked part whose earlier part leaves 6,000 cycles later is retried all
+    that time and then passes. The TLPs behind both pass at once, and no
+    retry is given up."""
     if PORT >= 2:
         return
     env = await park_env(dut, 31)
     env.tracker.add_peer(0x0200, 5, 128)
     env.tracker.add_peer(0x0202, 6, 128)
     freed = peer_parts(0x0200, 5, 128, 2)[1]
-    bound = peer_parts(0x0202, 6, 128, 2)[1]
+    late = peer_parts(0x0202, 6, 128, 2)[1]
     writes = [m.mem(0x1000_0000 + 0x40 * i, 16, True, tag=i) for i in range(4)]
-    for tlp in [freed, bound] + writes:
+    for tlp in [freed, late] + writes:
         env.queue(tlp)
     await cycles(env, 300)
     at = link_cycles(env)
     assert all(cycle is not None for cycle in at[2:]), f"writes behind the parked parts not linked: {at}"
     assert not env.drops, "a parked part was dropped early"
     env.tracker.peer[(0x0200, 5)]["rem"] = None
+    await cycles(env, 6000)
+    assert link_cycles(env)[1] is None, "the later part left before its earlier part"
+    env.tracker.peer[(0x0202, 6)]["rem"] = 64
     await env.drain()
-    decisions = env.check(m.Model(PORT, env.bridges), {})
-    assert [d.action for d in decisions[:2]] == ["drop", "drop"]
-    finals = [cycle for cycle, key, final in env.tracker.retries if final]
-    first = min(cycle for cycle, key, final in env.tracker.retries if key == (0x0202, 6))
-    dut._log.info(f"final retries at {finals}, first retry at {first}, parks {env.tracker.parks}")
-    assert finals, "no final retry"
-    assert all(key == (0x0202, 6) for cycle, key, final in env.tracker.retries if final)
-    assert 4096 - 20 <= finals[0] - first <= 4096 + 20, f"final retry {finals[0] - first} cycles after the first"
-    assert len(finals) == 1
+    decisions = env.check(m.Model(PORT, env.bridges), {(0x0202, 6): 1})
+    assert [d.action for d in decisions[:2]] == ["drop", "fwd"]
+    retries = [cycle for cycle, key, _ in env.tracker.retries if key == (0x0202, 6)]
+    dut._log.info(f"{len(retries)} retries from {retries[0]} to {retries[-1]}")
+    assert retries[-1] - retries[0] > 6000
+    assert not env.tracker.given_up
 
 
 @ing_test
 async def test_park_full(dut):
     """Later parts of five reads: four are parked, the fifth finds the
-    slots full and waits at the lookup, which stops the write behind it.
-    Once the first read's earlier part has left on the other port, its
-    parked part hits on a retry, the fifth part is parked in its slot and
-    the write passes."""
+    slots full and waits at the lookup, which stops the write behind it for
+    5,000 cycles. Once the first read's earlier part has left on the other
+    port, its parked part hits on a retry, the fifth part is parked in its
+    slot and the write passes."""
     if PORT >= 2:
         return
     env = await park_env(dut, 32)
@@ -1374,7 +1391,7 @@ async def test_park_full(dut):
     write = m.mem(0x1000_0000, 16, True, tag=1)
     for tlp in later + [write]:
         env.queue(tlp)
-    await cycles(env, 400)
+    await cycles(env, 5000)
     at = link_cycles(env)
     assert env.tracker.parks == 4, f"{env.tracker.parks} parts parked"
     assert at[5] is None, "the write passed a full park"
@@ -1531,6 +1548,144 @@ async def test_park_path_discarded(dut):
     assert [drop["ncell"] for drop in env.drops] == [1]
     assert env.cred_releases == env.cred_keeps and len(env.cred_keeps) == 1
     assert not env.events
+    assert not env.tracker.errors and not env.tracker.holds
+
+
+def reuse_key(rid, tag):
+    """The tracker key of a requester ID and tag."""
+    return rid << 10 | tag
+
+
+@ing_test
+async def test_park_reused(dut):
+    """A new request with the requester ID and tag of a read takes its key,
+    so the read is no longer tracked. A parked part of it, a part waiting
+    for a park slot and a part with a park answer not yet parked are then
+    given up: their next lookups ask with ing_ort_lk_final set and are
+    dropped as stale, although the tracker would now let them pass as parts
+    of the new request. Parts of other keys stay, and the port goes on."""
+    if PORT >= 2:
+        return
+    env = await park_env(dut, 36)
+    keys = [(0x0200 + i, 20 + i) for i in range(5)]
+    for rid, tag in keys:
+        env.tracker.add_peer(rid, tag, 128)
+    later = [peer_parts(rid, tag, 128, 2)[1] for rid, tag in keys]
+    write = m.mem(0x1000_0000, 16, True, tag=1)
+    for tlp in later + [write]:
+        env.queue(tlp)
+    await cycles(env, 300)
+    assert env.tracker.parks == 4 and link_cycles(env)[5] is None
+    # keys of the second parked part and of the waiting fifth part
+    for rid, tag in (keys[1], keys[4]):
+        env.reuse.append(reuse_key(rid, tag))
+        env.tracker.peer[(rid, tag)]["rem"] = 64
+    await cycles(env, 200)
+    at = link_cycles(env)
+    given = sorted({key for _, key in env.tracker.given_up})
+    dut._log.info(f"links at {at}, given up {given}")
+    assert given == [keys[1], keys[4]], given
+    assert at[1] is None and at[4] is None, f"a part of a reused key passed: {at}"
+    assert at[5] is not None, "the write stayed behind the given-up part"
+    assert len(env.drops) == 2 and len(env.events) == 2
+    assert all(evt & (1 << m.EVT_STALE) for evt, _, _ in env.events), env.events
+    for key in (keys[0], keys[2], keys[3]):
+        env.tracker.peer[key]["rem"] = 64
+    await env.drain()
+    at = link_cycles(env)
+    assert None not in (at[0], at[2], at[3]), f"links {at}"
+    assert not env.tracker.errors and not env.tracker.holds
+
+
+async def fill_park(env, keys, path):
+    """Later parts of reads of 128 bytes tracked on `path`: four are
+    parked and the rest wait behind the full park."""
+    for rid, tag in keys:
+        env.tracker.add_peer(rid, tag, 128, path=path)
+    for rid, tag in keys:
+        env.queue(peer_parts(rid, tag, 128, 2)[1])
+
+
+@ing_test
+async def test_dead_keeps_waiting(dut):
+    """Four parked later parts, a fifth waiting for a park slot and a sixth
+    behind it, all of reads tracked on the other upstream path, then a
+    posted write and a later part of a read tracked on this port's own
+    path. The port's link goes down and the failover engine discards its
+    TLPs: every later part of the other path is kept and held for that
+    path's drain, and the write and the own path's part are dropped
+    quietly, also after the link has returned. A write received on the
+    returned link is not dropped. Once the earlier parts have left, the six
+    kept parts reach the requester in order."""
+    if PORT >= 2:
+        return
+    other = 1 - PORT
+    env = await park_env(dut, 37)
+    keys = [(0x0200 + i, 40 + i) for i in range(6)]
+    await fill_park(env, keys, other)
+    own = (0x0210, 50)
+    env.tracker.add_peer(*own, 128)
+    env.queue(m.mem(0x1000_0000, 16, True, tag=1))
+    env.queue(peer_parts(*own, 128, 2)[1])
+    await cycles(env, 300)
+    assert env.tracker.parks == 4
+    link_down(env, True)
+    discard_path(env, PORT, True)
+    await cycles(env, 5000)
+    assert int(dut.ing_fo_park_path.value) == 1 << other, "kept parts not held for the other path"
+    assert not env.links and not env.drops, "a TLP left the dead port"
+    discard_path(env, PORT, False)
+    link_down(env, False)
+    env.queue(m.mem(0x1100_0000, 16, True, tag=2))
+    await cycles(env, 300)
+    for key in keys:
+        env.tracker.peer[key]["rem"] = 64
+    await env.drain()
+    at = link_cycles(env)
+    dut._log.info(f"links at {at}, drops {len(env.drops)}, given up {env.tracker.given_up}")
+    assert None not in at[:6], f"a kept part was lost: {at}"
+    assert at[6] is None and at[7] is None, f"a TLP of the dead link passed: {at}"
+    assert at[8] is not None, "the write of the returned link was dropped"
+    assert [drop["ncell"] for drop in env.drops] == [1, 1], f"drops {env.drops}"
+    assert not env.events
+    assert int(dut.ing_fo_park_path.value) == 0
+    assert not env.tracker.errors and not env.tracker.holds
+
+
+@ing_test
+async def test_dead_gives_up_own(dut):
+    """Four parked later parts of reads tracked on the other path, and a
+    fifth waiting for a park slot whose read is tracked on this port's own
+    path. At the discard of the port the fifth is given up, asks with
+    ing_ort_lk_final set and is dropped quietly with the write behind it,
+    while the parked parts are kept. A later discard of the other path then
+    drops the kept parts as well, and the port is idle."""
+    if PORT >= 2:
+        return
+    other = 1 - PORT
+    env = await park_env(dut, 38)
+    keys = [(0x0200 + i, 60 + i) for i in range(4)]
+    await fill_park(env, keys, other)
+    own = (0x0210, 70)
+    env.tracker.add_peer(*own, 128)
+    env.queue(peer_parts(*own, 128, 2)[1])
+    env.queue(m.mem(0x1000_0000, 16, True, tag=1))
+    await cycles(env, 300)
+    assert env.tracker.parks == 4 and not env.links
+    link_down(env, True)
+    discard_path(env, PORT, True)
+    await cycles(env, 100)
+    assert [key for _, key in env.tracker.given_up] == [own], env.tracker.given_up
+    assert [drop["ncell"] for drop in env.drops] == [1, 1], f"drops {env.drops}"
+    assert int(dut.ing_fo_park_path.value) == 1 << other
+    assert int(dut.ing_idle.value) == 1, "the kept parts hold the dead port"
+    discard_path(env, other, True)
+    await cycles(env, 100)
+    assert int(dut.ing_fo_park_path.value) == 0
+    assert len(env.drops) == 6 and not env.links and not env.events
+    discard_path(env, other, False)
+    discard_path(env, PORT, False)
+    link_down(env, False)
     assert not env.tracker.errors and not env.tracker.holds
 
 

@@ -8,8 +8,6 @@ from unit.ort.ort_model import (
     UP_PER_PATH, cpl_fields, request_kind)
 
 PEND_DEPTH = 8
-# cycles a later part of a redirected peer read waits for its earlier parts
-XWAIT = 4096
 UPW = 10
 DSW = 7
 DESC_W = 8
@@ -79,6 +77,7 @@ class OrtBench:
         # a new later part was parked in the previous decision cycle
         self.park_prev = [False, False]
         self.prev_retry = {}
+        self.prev_final = set()
 
     def table(self, port):
         return self.up if port < 2 else self.ds[port - 2]
@@ -90,6 +89,7 @@ class OrtBench:
         self.d_free = {}
         self.d_lk = {}
         self.d_retry = {}
+        self.d_final = set()
         self.d_cl = {}
         self.d_walk = None
         self.d_qk = {}
@@ -129,7 +129,7 @@ class OrtBench:
         dut.ing_ort_lk_tbl.value = _pack([0, 0] + list(range(1, self.slots + 1)), 4)
         dut.ing_ort_lk_upalso.value = _pack([self.d_lk.get(p, (0, 0))[1] for p in range(n)], 1)
         dut.ing_ort_lk_retry.value = _pack([int(p in self.d_retry) for p in range(2)], 1)
-        dut.ing_ort_lk_final.value = _pack([int(self.d_retry.get(p, False)) for p in range(2)], 1)
+        dut.ing_ort_lk_final.value = _pack([int(p in self.d_final) for p in range(2)], 1)
         dut.ing_ort_park_room.value = _pack(self.room, 1)
         self.room_now = list(self.room)
         dut.ing_ort_cl_valid.value = _pack([int(p in self.d_cl) for p in range(n)], 1)
@@ -226,10 +226,12 @@ class OrtBench:
 
     def lookup(self, port, hdr, upalso=False, retry=False, final=False):
         """A lookup, or with `retry` the retry of a TLP parked at UP0 or UP1,
-        `final` once it has been parked for XWAIT cycles."""
+        with `final` when the ingress gives the TLP up."""
         self.d_lk[port] = (hdr, int(upalso))
         if retry:
-            self.d_retry[port] = final
+            self.d_retry[port] = True
+        if final:
+            self.d_final.add(port)
 
     def link(self, port, idx, hdr, taken=True):
         """Upstream ingress `port` presents a completion to its queues."""
@@ -266,18 +268,16 @@ class OrtBench:
 
     def later_part(self, port, cpl, entry):
         """A later part of a redirected peer read, ahead of the earlier parts
-        on the other upstream ingress, waits for them up to XWAIT cycles. A
-        write-off of its entry presented at least two cycles before the
-        compare ends the wait once it has begun."""
+        on the other upstream ingress, waits for them. A write-off of its
+        entry presented at least two cycles before the compare ends the wait
+        once it has begun."""
         if not self.peer_candidate(port, cpl, entry):
             return False
         first = self.xwait_from[port]
         if first is None:
             return True
         compare = self.cycle - 1
-        if any(first - 1 <= mark <= compare - 2 for mark in entry.marks):
-            return False
-        return self.cycle - first < XWAIT
+        return not any(first - 1 <= mark <= compare - 2 for mark in entry.marks)
 
     def peer_candidate(self, port, cpl, entry):
         """A later part of a redirected peer read, whatever its wait so far."""
@@ -311,6 +311,7 @@ class OrtBench:
         closes = self.d_cl
         lookups = self.d_lk
         retries = self.d_retry
+        finals = self.d_final
         commits = self.commits
         links, bad, departs = self.d_link, self.d_bad, self.d_commit
         self.clear_drives()
@@ -326,6 +327,7 @@ class OrtBench:
             self._model_close(port, good)
         self._model_answers(pend_before, links)
         self.prev_retry = retries
+        self.prev_final = finals
         self._apply_links(links, bad, departs)
         self._check_counts()
         self._check_slot_counts()
@@ -380,11 +382,28 @@ class OrtBench:
             cpl = cpl_fields(hdr)
             answer = "hit" if hit[port] else "wait" if wait[port] else "park" if park[port] else "stale"
             retry = port in self.prev_retry
-            final = self.prev_retry.get(port, False)
+            final = port in self.prev_final
             forced = any(self.real_wait[port])
             full = pend_before[port] >= PEND_DEPTH
             table = self.table(port)
             found = table.find(cpl["key"])
+            if final:
+                # a lookup given up meets no entry, and waits only behind a
+                # wait, on a full hold queue or on holds of its own key
+                own = any(item.cpl["key"] == cpl["key"] for item in self.pend[port])
+                expect = "wait" if forced or full or own else "stale"
+                self.check(answer == expect and not park[port],
+                           f"port {port}: a lookup given up answered {answer}, park {park[port]}, "
+                           f"model {expect}")
+                if expect == "stale":
+                    self.stale_counted[port] += 1
+                if not (forced or full or retry):
+                    self.xwait_from[port] = None
+                self.real_wait[port] = [answer == "wait" and not forced and not retry,
+                                        self.real_wait[port][0]]
+                self.answers.append((port, answer))
+                self.last_answers[port] = answer
+                continue
             conflict = False
             if port < 2 and found is not None:
                 conflict = found.idx in matched_up
@@ -396,6 +415,7 @@ class OrtBench:
             if forced or full or conflict or behind:
                 self.check(answer == "wait", f"port {port}: expected wait (forced {forced}, "
                            f"full {full}, conflict {conflict}, behind {behind}), got {answer}")
+                self.check(not park[port], f"port {port}: a wait of another kind answered with park")
                 if port < 2 and not (forced or full or retry):
                     self.xwait_from[port] = None
                 self.real_wait[port] = [answer == "wait" and not forced and not retry,
@@ -404,10 +424,11 @@ class OrtBench:
                 self.last_answers[port] = "wait"
                 continue
             result, entry = table.lookup(cpl, port, self.cycle)
+            peer_wait = False
             if port < 2:
                 candidate = result == "stale" and self.peer_candidate(port, cpl, found)
                 if candidate and retry:
-                    result = "stale" if final else "park"
+                    result = "park"
                 elif candidate and self.room_now[port] and not self.park_prev[port]:
                     result = "park"
                     parked_new[port] = True
@@ -416,6 +437,7 @@ class OrtBench:
                     pass
                 elif result == "stale" and self.later_part(port, cpl, found):
                     result = "wait"
+                    peer_wait = True
                     if self.xwait_from[port] is None:
                         self.xwait_from[port] = self.cycle
                 else:
@@ -440,8 +462,13 @@ class OrtBench:
                 self.check(answer == result,
                            f"port {port}: key {cpl['key']:#x} bcnt {cpl['bcnt']} answered "
                            f"{answer}, model {result}")
-            # a park answer gives the path the read is tracked on
-            if answer == "park" and found is not None:
+            # a later part that waits for a park slot is answered wait with
+            # park, and a park answer gives the path the read is tracked on
+            if answer == "wait" and port < 2:
+                if not lenient:
+                    self.check(park[port] == int(peer_wait),
+                               f"port {port}: wait answered with park {park[port]}, later part {peer_wait}")
+            if answer in ("park", "wait") and park[port] and found is not None:
                 self.check(park_path[port] == found.path,
                            f"port {port}: park answer path {park_path[port]}, entry on {found.path}")
             self.real_wait[port] = [answer == "wait" and not retry, self.real_wait[port][0]]

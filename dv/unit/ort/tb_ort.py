@@ -1842,28 +1842,25 @@ async def host_later_part_stale(dut):
 
 
 @cocotb.test()
-async def peer_later_part_wait_bound(dut):
-    """A later part whose earlier part the host never returns waits 4096
-    cycles and is then stale. The ingress keeps three lookups in flight, so
-    the two behind each wait are forced to wait, which leaves the count
-    running. The next completions on that ingress pass at once, and the
-    count starts again for the next later part."""
+async def peer_later_part_waits_long(dut):
+    """A later part whose earlier part the host returns 6,000 cycles later
+    waits that long and then passes behind it. The ingress keeps three
+    lookups in flight, so the two behind each wait are forced to wait. The
+    completions behind the later part pass after it, and nothing is stale."""
     bench = await peer_bench(dut)
     rid = 0x0330
     _, parts = await peer_read(bench, UP1, rid, 0x041, 32)
     _, others = await peer_read(bench, UP0, rid, 0x042, 32)
-    _, thirds = await peer_read(bench, UP0, rid, 0x043, 32)
-    later = UpIngress(bench, UP1, [parts[1], others[0], others[1], thirds[1]], window=3, retry=1)
-    await run_ingresses(bench, [later])
-    assert [a for a, _ in later.answers] == ["stale", "hit", "hit", "stale"], later.answers
-    first_stale = later.answers[0][1] - later.first_wait
-    dut._log.info(f"stale {first_stale} cycles after the first wait, {later.waits} waits in all")
-    assert 4096 <= first_stale <= 4096 + 3, first_stale
-    second_stale = later.answers[3][1] - later.answers[2][1]
-    assert 4096 <= second_stale <= 4096 + 4, second_stale
-    assert stale_counts(bench) == [0, 2]
-    entry = bench.up.find(rid << 10 | 0x041)
-    assert entry is not None and entry.remaining == 128
+    later = UpIngress(bench, UP1, [parts[1], others[0], others[1]], window=3, retry=1)
+    earlier = UpIngress(bench, UP0, [parts[0]], start=6000)
+    await run_ingresses(bench, [later, earlier], limit=8000)
+    assert [a for a, _ in later.answers] == ["hit"] * 3, later.answers
+    waited = later.answers[0][1] - later.first_wait
+    dut._log.info(f"the later part passed {waited} cycles after its first wait, {later.waits} waits in all")
+    assert waited > 6000, waited
+    assert later.answers[0][1] > earlier.answers[0][1] + earlier.leave_lag
+    assert stale_counts(bench) == [0, 0]
+    assert bench.up.find(rid << 10 | 0x041) is None and bench.up.find(rid << 10 | 0x042) is None
     await bench.check_state()
     finish(bench)
 
@@ -1979,9 +1976,9 @@ async def peer_later_part_parks(dut):
     count. A second later part in the cycle after a park answer waits,
     because the room it was judged on is a cycle old. Retries of the parked
     part park again until the earlier part on the other ingress has left,
-    and then hit. A final retry that does not hit is stale and counted, and
-    without room the later part waits as before. Every park answer gives the
-    path its read is tracked on, which the bench compares."""
+    and then hit. A parked part still parks 5,000 cycles later, and without
+    room the later part waits as before. Every park answer gives the path
+    its read is tracked on, which the bench compares."""
     bench = await peer_bench(dut)
     bench.room = [1, 1]
     rid, tag = 0x0330, 0x041
@@ -2014,13 +2011,13 @@ async def peer_later_part_parks(dut):
     assert bench.up.find(rid << 10 | tag) is None
     assert stale_counts(bench) == [0, 0]
 
-    # a final retry without the earlier part is stale
+    # retries park again for as long as the entry is live
     tag = 0x042
     _, parts = await peer_read(bench, UP1, rid, tag, 32)
     assert await ask(bench, UP1, parts[1]) == "park"
+    await idle(bench, 5000)
     assert await ask(bench, UP1, parts[1], retry=True) == "park"
-    assert await ask(bench, UP1, parts[1], retry=True, final=True) == "stale"
-    assert stale_counts(bench) == [0, 1]
+    assert stale_counts(bench) == [0, 0]
 
     # no room: the later part waits
     bench.room = [0, 0]
@@ -2033,4 +2030,68 @@ async def peer_later_part_parks(dut):
     await bench.tick()
     assert await ask(bench, UP0, parts[1]) == "park"
     await bench.check_state()
+    finish(bench)
+
+
+@cocotb.test()
+async def peer_part_given_up(dut):
+    """A lookup that its ingress gives up is stale and counted, whatever it
+    meets: the retry of a parked part whose earlier part has left and that
+    would hit, a later part that waits for a park slot, and a part that
+    would hit outright. The entry keeps its count, so the parts the ingress
+    does not give up pass afterwards, and no copy is taken as answered."""
+    bench = await peer_bench(dut, path_up=0b11)
+    bench.room = [1, 1]
+    rid, tag = 0x0370, 0x081
+    key = rid << 10 | tag
+    idx, parts = await peer_read(bench, UP1, rid, tag, 48)
+    assert await ask(bench, UP0, parts[1]) == "park"
+    await pass_cpl(bench, UP1, parts[0])
+    for _ in range(4):
+        await bench.tick()
+    assert await ask(bench, UP0, parts[1], retry=True, final=True) == "stale"
+    assert bench.up.find(key).remaining == 128
+    bench.room = [0, 0]
+    assert await ask(bench, UP0, parts[2]) == "wait"
+    assert await ask(bench, UP0, parts[2], final=True) == "stale"
+    assert await ask(bench, UP0, parts[1], final=True) == "stale"
+    assert stale_counts(bench) == [3, 0]
+    assert bench.up.find(key).remaining == 128
+    await pass_cpl(bench, UP0, parts[1])
+    await pass_cpl(bench, UP0, parts[2])
+    assert bench.up.find(key) is None
+    assert not await held(bench, key), "a stale part of a given-up lookup was taken as a late copy"
+
+    # a re-issued entry is answered with the moved flag
+    idx, parts = await peer_read(bench, UP0, rid, 0x082, 32)
+    bench.set_path_up(0b10)
+    seen = await bench.walk_path(0)
+    assert idx in seen
+    await mark_copy(bench, idx, path=1)
+    await idle(bench, 4)
+    bench.lookup(UP0, parts[1])
+    await bench.tick()
+    await bench.tick()
+    assert bench.last_answers[UP0] == "wait"
+    moved = int(bench.dut.ort_ing_lk_moved.value)
+    path = int(bench.dut.ort_ing_lk_path.value)
+    assert moved & 1 and path & 1, f"moved {moved:#x}, path {path:#x}"
+    await bench.check_state()
+    finish(bench)
+
+
+@cocotb.test()
+async def reuse_keys_shown(dut):
+    """Every key checked at UP0 and UP1, of a new request or a poll, is shown
+    to the upstream ingresses on ort_ing_reuse_* in the next cycle, and keys
+    checked at a slot's egress are not."""
+    bench = await peer_bench(dut)
+    shown = []
+    for port, key in ((UP0, 0x12345), (UP1, 0x0ABCD), (DS0, 0x11111)):
+        bench.d_qk = {port: key}
+        await bench.tick()
+        valid = int(bench.dut.ort_ing_reuse_valid.value)
+        keys = int(bench.dut.ort_ing_reuse_key.value)
+        shown.append([(keys >> (26 * p)) & ((1 << 26) - 1) if valid >> p & 1 else None for p in range(2)])
+    assert shown == [[0x12345, None], [None, 0x0ABCD], [None, None]], shown
     finish(bench)

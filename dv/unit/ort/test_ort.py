@@ -48,11 +48,13 @@ TESTS = [
     "peer_later_part_waits",
     "peer_parts_split_one_and_two",
     "host_later_part_stale",
-    "peer_later_part_wait_bound",
+    "peer_later_part_waits_long",
     "peer_wait_across_walk_and_write_off",
     "peer_part_other_status",
     "peer_part_of_reissue_waits",
     "peer_later_part_parks",
+    "peer_part_given_up",
+    "reuse_keys_shown",
 ]
 
 
