@@ -351,9 +351,9 @@ The slot keeps the descriptor as the link stage built it, rather than the TLP
 record, end record and cell list, so a parked TLP is linked from one register
 without passing the descriptor logic again. It holds 320 bits of descriptor,
 the received credits, the ECRC verdict, the path of the tracker entry that the
-park answer met (``ort_ing_lk_path``) and a count of the cycles since the
-park. Slot 0 is the oldest, and a slot that leaves moves the younger ones
-down.
+park answer met (``ort_ing_lk_path``), whether it is kept across the DL-down of
+its port, and whether a new request has taken its key. Slot 0 is the oldest,
+and a slot that leaves moves the younger ones down.
 
 A parked TLP is reported to the credit manager as kept when it is parked, as
 a linked TLP is. The limits that restart with a new link of the port
@@ -380,11 +380,41 @@ stale                    dropped and its cells freed, with the events
 park or wait             stays parked, the next slot is retried
 =======================  ================================================
 
-After 4,095 cycles in its slot a TLP's next retry carries
-``ing_ort_lk_final``, and the tracker answers it stale unless it hits. A hot
-reset from the host clears the bus numbers of the upstream bridge, so no
-completion is a peer's afterwards, and the next retry of each parked TLP is
-stale. The slot ingresses have no park slots and never receive a park answer.
+A parked TLP has no time bound of its own and stays in its slot for as long
+as its retries answer park. A hot reset from the host clears the bus numbers
+of the upstream bridge, so no completion is a peer's afterwards, and the next
+retry of each parked TLP is stale. The slot ingresses have no park slots and
+never receive a park answer.
+
+Parts kept and given up
+-----------------------
+
+A later part that finds the park slots full is answered wait with
+``ort_ing_lk_park`` set. It waits at the lookup and stops the TLPs behind it,
+and the TLP queue entry is marked as a waiting later part, with the path and
+the moved flag (``ort_ing_lk_moved``, the entry owes copies) of the answer.
+It is asked again like any waiting completion, without a bound of its own.
+
+The tracker shows every key checked at the UP0 and UP1 egresses on
+``ort_ing_reuse_valid`` and ``ort_ing_reuse_key``. The read with that key is
+no longer tracked, so the ingress compares the key with each park slot and
+each TLP queue entry and marks those that carry it. A marked slot's next
+retry, and the next lookup of a marked waiting part, carry
+``ing_ort_lk_final``, which the tracker answers stale. A marked entry with a
+park answer marks its slot when it is parked. A retry already on its way that
+hits is closed bad and dropped as stale. None of them can therefore pass as a
+part of the new request. A completion that reaches the TLP queue after the
+check, or that was queued but not yet answered park or wait, meets the new
+request's entry like any completion of that key.
+
+=====================  =====  ======  ==============================================
+signal                 dir    width   meaning
+=====================  =====  ======  ==============================================
+ort_ing_lk_moved       in     1       the entry the answer met owes copies
+ort_ing_reuse_valid    in     2       a key was checked at the UP0 or UP1 egress
+ort_ing_reuse_key      in     52      that key
+ing_ort_lk_final       out    1       the lookup's TLP is given up
+=====================  =====  ======  ==============================================
 
 Failover of a path
 ------------------
@@ -394,27 +424,42 @@ port's failover run: it keeps ``ing_idle`` low and is dropped at the port's
 discard. A parked TLP of a read tracked on the other path belongs to no run
 while the port's link stays up. Once the link goes down (``cred_ing_rx_clr``)
 the slot marks it kept, and from then on it belongs to the run of the other
-path. ``ing_fo_park_path`` shows the paths that parked TLPs belong to, and
-the top level holds the other path's ``ing_fo_idle`` low with it. Both
-upstream ingresses take the discard of both paths (``fo_ing_park_discard``).
-While a path is discarded, no retry is made until every parked TLP that
-belongs to it has been dropped, in turn and without an event, its held
-credits returned. A retry that was already on its way and hits is closed
-bad, like a discarded hit in the TLP queue. The walk of a path follows its
-drain or its discard, so no TLP received on a link that went down leaves a
-slot after its read has been re-issued.
+path. ``ing_fo_park_path`` shows the paths that parked TLPs and kept TLP queue
+entries belong to, and the top level holds the other path's ``ing_fo_idle``
+low with it. Both upstream ingresses take the discard of both paths
+(``fo_ing_park_discard``). While a path is discarded, no retry is made until
+every parked TLP that belongs to it has been dropped, in turn and without an
+event, its held credits returned. A retry that was already on its way and
+hits is closed bad, like a discarded hit in the TLP queue. The walk of a path
+follows its drain or its discard, so no TLP received on a link that went down
+leaves a slot after its read has been re-issued.
 
 A kept TLP therefore survives the discard of the port that received it. It
 does not hold that port's run, keeps its slot through the return of the
 port's link, and goes on retrying, because its retries need no link. It
-reaches the requester once the earlier parts have left, or is stale at its
-bound or once its read is written off, quarantined or freed. When the path
-of its read goes down as well, that path's run waits for it and its discard
-drops it, before the walk re-issues the read. A parked TLP of a port whose
-link is up is left to its retries when the other path fails over, and meets
-the re-issued read's entry like any later part. The discard of a port drops
-every TLP still in its TLP queue, a completion that received a park answer
-but is not yet parked and a later part waiting at a full park among them.
+reaches the requester once the earlier parts have left, or is stale once its
+read is written off, quarantined or freed, or its key is used again. When the
+path of its read goes down as well, that path's run waits for it and its
+discard drops it, before the walk re-issues the read. A parked TLP of a port
+whose link is up is left to its retries when the other path fails over, and
+meets the re-issued read's entry like any later part.
+
+Every entry of the TLP queue is marked dead while ``fo_ing_discard`` is high,
+and so is every entry written meanwhile, so the mark outlasts the return of
+the port's link. A dead entry is dropped without an event when it leaves the
+link stage, unless its answer keeps it. The answer keeps it when it placed
+the read on the other path, the entry owes no copies and that path is not
+discarded, and the answer is a wait for a park slot, a park answer or a hit.
+Such an entry belongs to the other path's run like a kept parked TLP. It is
+linked or parked (kept) as usual once its answer allows. A waiting later part
+at the head of the lookups is kept in this way, and so are the later parts
+behind it, which are looked up once it has moved. A dead entry whose answer
+does not keep it is lost for good, and a dead waiting part that is lost asks
+with ``ing_ort_lk_final`` and is dropped. A later discard of the other path
+loses the kept entries in the same way. TLPs received on the returned link
+carry no mark and pass as usual. A waiting part keeps the ingress busy, so a
+dead port with a kept waiting part is given up by its run after the drain
+wait, as before.
 
 Completion injection
 --------------------
@@ -578,11 +623,12 @@ test_split_voided_part     a part that fails its LCRC after the next part hit:
 test_park_pass             two later parts parked, a write, a read and a
                            completion behind them pass, the first part
                            passes, the parked parts follow in address order
-test_park_stale_and_bound  a parked part whose read is freed is stale on its
-                           retry, one whose earlier part never comes is
-                           retried finally after 4,096 cycles and is stale
-test_park_full             a fifth later part waits at a full park and stops
-                           the write behind it until a parked part hits
+test_park_stale_and_long   a parked part whose read is freed is stale on its
+                           retry, one whose earlier part leaves 6,000 cycles
+                           later is retried all that time and then passes
+test_park_full             a fifth later part waits at a full park for 5,000
+                           cycles and stops the write behind it until a
+                           parked part hits
 test_park_discard          parked parts of reads on the port's own path keep
                            the ingress from idle and are dropped quietly by
                            its discard, their held credits returned
@@ -595,6 +641,19 @@ test_park_path_discarded   a part of a live port is left alone by the other
                            path's discard; once kept it is dropped quietly
                            at that discard and never linked, even when its
                            retry would hit
+test_park_reused           a new request's key gives up a parked part and a
+                           part waiting at a full park, which are dropped as
+                           stale although they would now hit; the port goes on
+test_dead_keeps_waiting    at the discard of the port, four parked parts, a
+                           fifth waiting and a sixth behind it, all of the
+                           other path, are kept, a write and a part of the
+                           own path behind them are dropped quietly after
+                           the link's return, a write of the returned link
+                           passes, and the six parts reach the requester
+test_dead_gives_up_own     a waiting part of the own path is given up at the
+                           port's discard with the write behind it, the
+                           parked parts of the other path are kept and then
+                           dropped by that path's discard
 test_pause_every_beat      writes of 1, 2, W-1, W, W+1 and 128 dwords, with
                            and without a digest, pausing after each beat in
                            turn: the cells the taken dwords complete are

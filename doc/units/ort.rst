@@ -288,42 +288,55 @@ not yet show a park answer of the previous cycle, so no park answer is given
 in the cycle after one, and that later part waits instead.
 
 A parked TLP asks again with ``ing_ort_lk_retry`` set. A retry that is still a
-later part answers park again and the TLP stays parked. A retry that hits is
-linked at once, and one that is stale is dropped. The ingress sets
-``ing_ort_lk_final`` on the first retry after the TLP has been parked for
-``CS_ORT_XWAIT`` cycles, and a final retry that is still a later part is
-stale. A write-off, quarantine or free of the entry makes a retry stale as
-well: the write-off's synthesized Completer Abort closes the entry, which is
-then quarantined or free. A retry that meets any other wait (a lock, the
-other ingress's parts, a full hold queue) answers wait, and the TLP stays
-parked. Retries neither start nor end the wait count below, nor change the
-entry the ingress watches for a write-off. Every answer gives the path of the
-entry it met on ``ort_ing_lk_path``, and the ingress keeps it with a parked
-TLP, so that a TLP kept across the DL-down of its port is held for the
-failover run of its read's path and discarded with it.
+later part answers park again and the TLP stays parked, for as long as the
+entry is live. A retry that hits is linked at once, and one that is stale is
+dropped. A write-off, quarantine or free of the entry makes a retry stale:
+the write-off's synthesized Completer Abort closes the entry, which is then
+quarantined or free. A retry that meets any other wait (a lock, the other
+ingress's parts, a full hold queue) answers wait, and the TLP stays parked.
+Retries neither start nor end the wait below, nor change the entry the
+ingress watches for a write-off.
 
-Without room the later part answers wait and waits at the lookup for the
-earlier parts of its read. The wait ends in one of three ways:
+Without room the later part answers wait with ``ort_ing_lk_park`` set, and
+waits at the lookup for the earlier parts of its read. The wait has no bound
+of its own and ends in one of three ways:
 
 * The earlier parts close good and leave toward the requester. The part then
   meets its own byte count and hits, once the parts of its key queued behind
   the other ingress have left (Order across the upstream ingresses).
 * The failover engine writes off the request while the part waits, or the
   entry is quarantined or freed. The part is then stale.
-* The ingress has waited this way for ``CS_ORT_XWAIT`` (4,096) cycles. The part
-  is stale and counted on ``ort_stale_count``. This is also the outcome when
-  the host never returns the earlier parts.
+* The ingress gives the part up (below). The part is then stale.
 
-Each upstream ingress has one cycle counter. It starts with the first wait of
-this kind and runs until a lookup of that ingress is answered otherwise, with
-a hit, as stale or with another kind of wait, which clears it. The two lookups
-forced to wait behind a wait (Ingress protocol) and a lookup that meets a full
-hold queue leave it running. A part compared 4,096 cycles or more after its
-first wait is stale. The ingress presents the waiting part again every few
-cycles, so the part is dropped within a few cycles of the bound. Each ingress
-also keeps the entry of its last lookup, and a write-off of that entry during
-a wait (a mark on ``fo_ort_cp_valid`` without a rewrite in its cycle),
-compared one cycle after it is presented, ends the wait at the next lookup.
+The wait runs from its first answer until a lookup of that ingress is
+answered otherwise, with a hit, as stale or with another kind of wait. The
+two lookups forced to wait behind a wait (Ingress protocol), a lookup that
+meets a full hold queue and the retries of parked parts leave it running.
+Each ingress keeps the entry of its last lookup, and a write-off of that
+entry during a wait (a mark on ``fo_ort_cp_valid`` without a rewrite in its
+cycle), compared one cycle after it is presented, ends the wait at the next
+lookup.
+
+A lookup with ``ing_ort_lk_final`` set is one that its ingress gives up,
+because the read is no longer tracked for it or its dead port discards it
+(Ingress (cs_ing), Parts kept and given up). It takes part in no table
+compare, so it never hits, parks or waits for a later part. It waits only
+where every lookup waits (forced behind a wait, on a full hold queue, or on
+holds of its own key), and is otherwise stale and counted. Its valid is
+registered apart in cycle 0, to keep the mask off the compare.
+
+The tracker shows the ingresses every key checked at the UP0 and UP1 egresses,
+new requests and polls alike, on ``ort_ing_reuse_valid`` and
+``ort_ing_reuse_key`` one cycle after the check. A requester sends a request
+with the key of a read only once it has the read's answer or has given the
+read up, so the read is no longer tracked and its parked and waiting parts
+must not pass as parts of the new request.
+
+Every answer gives the path of the entry it met on ``ort_ing_lk_path`` and,
+on ``ort_ing_lk_moved``, whether that entry owes copies, which a re-issue or
+write-off of the failover walk leaves. The ingress keeps the path with a
+parked TLP, so that a TLP kept across the DL-down of its port is held for the
+failover run of its read's path and discarded with it.
 
 A re-issue does not end a wait. An entry that owes copies is live for this
 rule, so the answer to a re-issued read waits for its earlier parts in the
@@ -338,31 +351,40 @@ below their byte count are answered as before. A survivor's host completion
 that meets the tracker while a part of its read received on the dead path has
 not left is therefore still stale. A peer's part in that case waits. It
 passes when the dead path's part leaves, or when the earlier parts of the
-answer to the re-issue have left, and is stale at the bound.
+answer to the re-issue have left.
 
 Two upstream ingresses cannot wait on each other this way while the host
-returns the parts of each link in the order it received them, because the
-waiting part went up after the move and the part it waits for went up before
-it. The cycle bound ends a wait in any case. An earlier part that the host
-returns on the same port behind a parked later one, as it can after a
-failover of the completer's path, passes it and restores the address order,
-and so does a re-issued read that the host sends down behind it. A later
-part that waits because the park slots are full stops its upstream ingress
-like any wait, and an earlier part behind it passes only once a slot has
-freed and the later part has been parked. A cut-through part waits before it
-is linked, so none of it has left the ingress.
+returns the completions of each link in the order it received them, because
+a part waiting on one port went up after the move of its completer and the
+part it waits for went up before it, and a parked part was received ahead
+of the part that waits behind the full park. The Base Specification lets
+completions with different Transaction IDs pass each other, so a host may
+return them out of that order. Both ingresses can then stop at a later part
+with their park slots full while the earlier parts sit behind the other
+port's waiting part, and neither moves until a read is written off, its key
+is used again or a port's link goes down (doc/known_issues.rst). An earlier
+part that the host returns on the same port behind a parked later one, as it
+can after a failover of the completer's path, passes it and restores the
+address order, and so does a re-issued read that the host sends down behind
+it. A later part that waits because the park slots are full stops its
+upstream ingress like any wait, and an earlier part behind it passes only
+once a slot has freed and the later part has been parked. A cut-through part
+waits before it is linked, so none of it has left the ingress.
 
 =====================  =====  ======  ==============================================
 signal                 dir    width   meaning
 =====================  =====  ======  ==============================================
 ing_ort_lk_retry       in     2       the lookup of UP0 or UP1 is a parked TLP's
                                       retry
-ing_ort_lk_final       in     2       that TLP has been parked for
-                                      ``CS_ORT_XWAIT`` cycles
+ing_ort_lk_final       in     2       the ingress gives the TLP up: answer stale
 ing_ort_park_room      in     2       registered: the ingress has a free park slot
-ort_ing_lk_park        out    2       park the TLP
+ort_ing_lk_park        out    2       park the TLP, or with ``ort_ing_lk_wait`` wait
+                                      for a park slot
 ort_ing_lk_path        out    2       path of the entry the lookup met, 0 for
                                       UP0
+ort_ing_lk_moved       out    2       that entry owes copies
+ort_ing_reuse_valid    out    2       a key was checked at the UP0 or UP1 egress
+ort_ing_reuse_key      out    52      that key
 =====================  =====  ======  ==============================================
 
 =====================  =====  ======  ==============================================
@@ -702,7 +724,8 @@ on the upstream ingresses, which can meet only when the ACS redirect settings
 change while a peer read is outstanding. A waiting part stops every TLP behind
 it on its ingress, for as long as the requester's egress takes to send the
 parts ahead of it. A later part of a redirected peer read does so only while
-the four park slots of its ingress are full, for up to 4,096 cycles.
+the four park slots of its ingress are full, and for as long as its read is
+tracked.
 
 A directed move or failover that rewrites many entries to one path can leave
 that path's own allocation region short, as described above. Quarantined
