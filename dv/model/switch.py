@@ -38,12 +38,6 @@ LATE_ACK_CYCLES = 64
 # leave; one that leaves later than this after the last completion of its
 # read arrived was not withdrawn
 REISSUE_WITHDRAW_CYCLES = 32
-# a later part of a redirected peer read that reaches an upstream lookup
-# ahead of the earlier parts waits this many cycles at most; within the
-# slack either side of the bound, lookup and egress latency let it pass or
-# be dropped
-PEER_WAIT_CYCLES = 4096
-PEER_WAIT_SLACK = 256
 # later parts that an upstream ingress sets aside while the TLPs behind them
 # go on; a later part beyond them waits at the lookup and stops the ingress
 PEER_PARK_SLOTS = 4
@@ -142,11 +136,13 @@ class PeerWait:
     """A completion held at an upstream lookup: the waiting later part of a
     redirected peer read, or a completion behind it in the same ingress."""
 
-    __slots__ = ("record", "since")
+    __slots__ = ("record", "since", "entry", "kept")
 
-    def __init__(self, record, since=None):
+    def __init__(self, record, since=None, entry=None):
         self.record = record
         self.since = since
+        self.entry = entry
+        self.kept = False
 
 
 class CreditCheck:
@@ -397,8 +393,6 @@ class SwitchModel:
         cycle = item.get("cycle", self.cycle)
         self.cycle = max(self.cycle, cycle)
         waits = self._peer_holding()
-        if waits:
-            self._peer_wait_timeouts(cycle)
         if kind == "tlp":
             self.tlp(item["port"], item["dir"], cycle, bytes.fromhex(item["tlp"]),
                      seq=item.get("seq"), status=item.get("status", "good"))
@@ -869,19 +863,19 @@ class SwitchModel:
                 tables.append("UP")
         if slot is None:
             queue = self.peer_waits[port]
-            waits = not queue and self._peer_must_wait(tlp, cycle)
-            if waits and len(self.peer_parked[port]) < PEER_PARK_SLOTS:
+            entry = None if queue else self._peer_must_wait(tlp, cycle)
+            if entry is not None and len(self.peer_parked[port]) < PEER_PARK_SLOTS:
                 record = self._new_record(port, target, tlp, tlp, cycle, state="waiting")
-                self.peer_parked[port].append(PeerWait(record, cycle))
+                self.peer_parked[port].append(PeerWait(record, cycle, entry))
                 self.counts["peer_wait"] += 1
                 self.counts["peer_parked"] += 1
                 return [record]
-            if queue or waits:
+            if queue or entry is not None:
                 # the lookup stops the ingress, so completions behind the
                 # waiting part are looked up only once it has passed or gone
                 record = self._new_record(port, target, tlp, tlp, cycle, state="waiting")
-                queue.append(PeerWait(record, cycle if waits else None))
-                if waits:
+                queue.append(PeerWait(record, None if entry is None else cycle, entry))
+                if entry is not None:
                     self.counts["peer_wait"] += 1
                 return [record]
         results = [self._lookup(table, cycle, tlp, port) for table in tables]
@@ -909,13 +903,22 @@ class SwitchModel:
             return None
         return entry
 
+    def _older_than_entry(self, record, cycle):
+        """A completion received before the request that now holds its key
+        belongs to an earlier request with that key."""
+        entry = self._entry("UP", record.out.key, cycle)
+        return entry is not None and entry.record.number > record.number
+
     def _peer_must_wait(self, tlp, cycle):
-        """A completion that the host turned back from a peer below the
-        switch, whose read still expects more bytes than its Byte Count."""
+        """The entry a completion that the host turned back from a peer below
+        the switch waits on, when its read still expects more bytes than its
+        Byte Count."""
         if tlp.status != CPL_SC or not self.config.usp.bus_in_range(tlp.completer_id >> 8):
-            return False
+            return None
         entry = self._peer_entry(tlp, cycle)
-        return entry is not None and entry.remaining > tlp.byte_count
+        if entry is None or entry.remaining <= tlp.byte_count:
+            return None
+        return entry
 
     def _settle_peer_waits(self, cycle):
         """Let a waiting part go once the earlier parts have been counted, drop
@@ -930,47 +933,51 @@ class SwitchModel:
             while queue:
                 held = queue[0]
                 record = held.record
-                tlp = record.out
                 if held.since is None:
-                    if self._peer_must_wait(tlp, cycle):
+                    if self._older_than_entry(record, cycle):
+                        queue.pop(0)
+                        self._peer_stale(cycle, record, "stale: received before the request that now "
+                                                        "holds its key")
+                        continue
+                    entry = self._peer_must_wait(record.out, cycle)
+                    if entry is not None:
                         held.since = cycle
+                        held.entry = entry
                         self.counts["peer_wait"] += 1
                     else:
                         queue.pop(0)
-                        self._peer_lookup(port, cycle, record, "pending")
+                        self._peer_lookup(port, cycle, record)
                         continue
                 elif not self._peer_still_waits(held, cycle):
                     queue.pop(0)
                     continue
                 if len(parked) >= PEER_PARK_SLOTS:
                     break
-                # a slot came free, so the part at the lookup is set aside and
-                # its bound counts from then
                 queue.pop(0)
-                parked.append(PeerWait(record, cycle))
+                parked.append(held)
                 self.counts["peer_parked"] += 1
 
     def _peer_still_waits(self, held, cycle):
         """Whether a waiting part still waits; a part that no longer does
-        passes its lookup or is dropped."""
+        passes its lookup or is dropped. A new request with the read's key
+        replaces the entry, and the part never counts toward it."""
         record = held.record
         tlp = record.out
         entry = self._peer_entry(tlp, cycle)
-        if entry is not None and entry.remaining > tlp.byte_count:
+        if entry is held.entry and entry.remaining > tlp.byte_count:
             return True
-        if entry is None or entry.remaining != tlp.byte_count:
-            self._peer_stale(cycle, record, "stale: its read was written off, quarantined or answered "
-                                            "while it waited")
+        if entry is not held.entry or entry.remaining != tlp.byte_count:
+            self._peer_stale(cycle, record, "stale: its read was answered, written off or replaced by a new "
+                                            "request while it waited")
             return False
-        late = cycle - held.since > PEER_WAIT_CYCLES - PEER_WAIT_SLACK
         self.counts["peer_wait_passed"] += 1
-        self._peer_lookup(held.record.ingress, cycle, record, "optional" if late else "pending")
+        self._peer_lookup(held.record.ingress, cycle, record)
         return False
 
-    def _peer_lookup(self, port, cycle, record, state):
+    def _peer_lookup(self, port, cycle, record):
         result = self._lookup("UP", cycle, record.out, port)
         if result == "hit":
-            record.state = state
+            record.state = "pending"
         elif result == "optional":
             record.state = "optional"
         else:
@@ -981,62 +988,65 @@ class SwitchModel:
         record.note = note
         self.counts["stale"] += 1
 
-    def _peer_wait_ended(self, cycle, record):
-        """A completion held behind a waiting part left near the bound, which
-        shows that the part ahead of it was dropped."""
-        for port in UP_PORTS:
-            queue = self.peer_waits[port]
-            if not queue or queue[0].record is record or not any(held.record is record for held in queue):
-                continue
-            parked = self.peer_parked[port]
-            near = [held for held in parked if cycle - held.since >= PEER_WAIT_CYCLES - PEER_WAIT_SLACK]
-            if near and len(parked) >= PEER_PARK_SLOTS:
-                # a parked part dropped at its bound freed a slot for the part
-                # at the lookup
-                parked.remove(near[0])
-                self.counts["peer_wait_timeout"] += 1
-                self._peer_stale(cycle, near[0].record, f"stale after waiting {PEER_WAIT_CYCLES} cycles "
-                                                        "for the earlier parts of its read")
-                self._settle_peer_waits(cycle)
-                return record.state != "waiting"
-            if queue[0].since is None:
-                continue
-            if cycle - queue[0].since >= PEER_WAIT_CYCLES - PEER_WAIT_SLACK:
-                held = queue.pop(0)
-                self.counts["peer_wait_timeout"] += 1
-                self._peer_stale(cycle, held.record, f"stale after waiting {PEER_WAIT_CYCLES} cycles "
-                                                     "for the earlier parts of its read")
-                self._settle_peer_waits(cycle)
-                return record.state != "waiting"
-        return False
+    def _peer_keep(self, port, cycle):
+        """A DL-down of an upstream port keeps the parts set aside or waiting
+        there whose reads are tracked on a live path. The TLPs that its link
+        delivered behind a kept part that waits at the lookup are discarded,
+        also once the link has returned."""
+        for held in self.peer_parked[port]:
+            self._peer_mark_kept(held, port, cycle)
+        queue = self.peer_waits[port]
+        if not queue:
+            return
+        for held in queue:
+            if held.since is None and not self._older_than_entry(held.record, cycle):
+                entry = self._peer_must_wait(held.record.out, cycle)
+                if entry is not None:
+                    held.since = cycle
+                    held.entry = entry
+                    self.counts["peer_wait"] += 1
+            if held.since is not None:
+                self._peer_mark_kept(held, port, cycle)
+        head = queue[0]
+        if not head.kept:
+            return
+        for held in queue[1:]:
+            if not held.kept:
+                self._peer_discard_behind(held.record)
+        queue[:] = [held for held in queue if held.kept]
+        for record in self.records.values():
+            if record.ingress == port and record.state == "pending" and record.number > head.record.number:
+                self._peer_discard_behind(record)
 
-    def _peer_wait_timeouts(self, cycle, final=False):
+    def _peer_mark_kept(self, held, port, cycle):
+        entry = held.entry
+        if entry is None or entry.path is None or UP_PORTS[entry.path] == port:
+            return
+        if held.kept or entry.path in self.dead_paths or not self.link_up[UP_PORTS[entry.path]]:
+            return
+        held.kept = True
+        self.counts["peer_kept"] += 1
+
+    def _peer_discard_behind(self, record):
+        self._retire(record, "drop")
+        record.note = "received on a dead link behind a kept part"
+        self.counts["discarded_behind_kept"] += 1
+        if record.ledger is not None and not record.out.is_completion and not record.ledger.done:
+            record.ledger.done = True
+            record.ledger.forgiven = True
+
+    def _peer_path_down(self, path):
+        """Kept parts whose reads are tracked on a path that goes down are
+        discarded by that path's run, ahead of the re-issue."""
         for port in UP_PORTS:
-            parked = self.peer_parked[port]
-            for held in list(parked):
-                waited = cycle - held.since
-                if waited > PEER_WAIT_CYCLES + PEER_WAIT_SLACK or final and waited >= PEER_WAIT_CYCLES:
-                    parked.remove(held)
-                    self.counts["peer_wait_timeout"] += 1
-                    self._peer_stale(cycle, held.record, f"stale after waiting {PEER_WAIT_CYCLES} cycles "
-                                                         "for the earlier parts of its read")
-                elif final:
-                    self.violation(cycle, port, f"{held.record.out.describe()} still set aside for the earlier "
-                                                f"parts of its read after {waited} cycles")
-                    parked.remove(held)
-            queue = self.peer_waits[port]
-            if not queue or queue[0].since is None:
-                continue
-            waited = cycle - queue[0].since
-            if waited > PEER_WAIT_CYCLES + PEER_WAIT_SLACK or final and waited >= PEER_WAIT_CYCLES:
-                held = queue.pop(0)
-                self.counts["peer_wait_timeout"] += 1
-                self._peer_stale(cycle, held.record, f"stale after waiting {PEER_WAIT_CYCLES} cycles "
-                                                     "for the earlier parts of its read")
-            elif final:
-                self.violation(cycle, port, f"{queue[0].record.out.describe()} still waits for the earlier "
-                                            f"parts of its read after {waited} cycles")
-                queue.clear()
+            for queue in (self.peer_parked[port], self.peer_waits[port]):
+                for held in queue:
+                    if held.kept and held.entry.path == path:
+                        self._retire(held.record, "drop")
+                        held.record.note = "kept part whose read's path went down"
+                        self.counts["kept_discarded"] += 1
+                queue[:] = [held for held in queue if held.record.state == "waiting"]
+
 
     def completion_timeout(self, cycle, port, requester, tag):
         """The requester's Completion Timeout ends a read that the switch
@@ -1252,8 +1262,6 @@ class SwitchModel:
                 self._sent(port, cycle, record)
                 return record
         waiting = [record for record in candidates if record.state == "waiting"]
-        if waiting and self._peer_wait_ended(cycle, waiting[0]):
-            return self._match(port, target, cycle, tlp)
         if waiting:
             record = waiting[0]
             self.violation(cycle, port, f"{tlp.describe()} left while it waited at the upstream lookup")
@@ -1395,11 +1403,19 @@ class SwitchModel:
         entry = self._entry(table, tlp.key, cycle)
         if entry is not None and entry.quarantined:
             self.violation(cycle, port, f"{tlp.describe()} left while its key was quarantined")
+        elif entry is not None and self._given_up(entry):
+            self.counts["tracked_key_reused"] += 1
         elif entry is not None:
             self.violation(cycle, port, f"{tlp.describe()} left while the same key was outstanding")
         kind = "AT" if tlp.is_atomic else ("WR" if tlp.has_data else "RD")
         path = UP_PORTS.index(port) if port in UP_PORTS else None
         self.tables[table][tlp.key] = Entry(tlp.key, tlp.request_byte_count(), kind, path, record, cycle)
+
+    def _given_up(self, entry):
+        """The requester of a tracked request has ended it itself and sent a
+        new request with its key, which replaces the entry."""
+        ledger = entry.record.ledger
+        return not entry.written_off and ledger is not None and ledger.forgiven
 
     def _deliver_completion(self, port, cycle, tlp, synthesized=False):
         target = logical(port)
@@ -1532,7 +1548,7 @@ class SwitchModel:
         if port in UP_PORTS:
             for queue in (self.peer_parked[port], self.peer_waits[port]):
                 for held in queue:
-                    if down is not None and held.record.cycle <= down:
+                    if down is not None and held.record.cycle <= down and not held.kept:
                         self._retire(held.record, "optional")
                         held.record.note = "waiting in the dead ingress when its drain timed out"
                 queue[:] = [held for held in queue if held.record.state == "waiting"]
@@ -1639,6 +1655,8 @@ class SwitchModel:
                 moved.add(record.ingress)
         if self.replay_queue:
             self.held |= moved
+        self._peer_path_down(path)
+        self._peer_keep(port, cycle)
         survivor = self._survivor(path)
         self.replay_target = UP_PORTS[survivor] if survivor is not None else None
         self.replay_sent = False
@@ -1844,9 +1862,9 @@ class SwitchModel:
     def finish(self, cycle, quiescent=True):
         if not quiescent:
             return
-        while self._peer_holding():
-            self._peer_wait_timeouts(cycle, final=True)
-            self._settle_peer_waits(cycle)
+        # a part still set aside or waiting here has a tracked read, which
+        # the requester's own Completion Timeout may have ended
+        self._settle_peer_waits(cycle)
         for record in self.records.values():
             if record.state == "pending":
                 what = "completion" if record.kind == "synth" else "TLP"

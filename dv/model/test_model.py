@@ -503,38 +503,78 @@ def test_later_peer_part_leaving_first_is_caught(monkeypatch, slots):
     assert messages(builder.run(), "left while it waited")
 
 
-def test_later_peer_part_dropped_after_the_bound(monkeypatch):
-    """The host never returns the first part, so the second is stale once
-    it has waited 4,096 cycles. The third, behind it on the same ingress,
-    is looked up only then and waits in its turn. The requester's
-    Completion Timeout ends the read."""
+def reuse_tag(builder, read, whole_on="UP1"):
+    """DS0 gives the read up and sends it again with the same tag. The new
+    read goes up and back down to DS1, which answers it in one part with
+    other data, and that part goes up and back down on `whole_on`."""
+    peer_read_timeout(builder)
+    builder.rx("DS0", read)
+    builder.tx("UP0", read)
+    builder.rx("UP0", read)
+    builder.tx("DS1", read)
+    whole = make_completion(read, slot_id(1), payload=bytes([0xA5]) * read.request_byte_count(),
+                            byte_count=read.request_byte_count(), lower_address=read.address & 0x7F)
+    builder.rx("DS1", whole)
+    builder.tx(whole_on, whole)
+    builder.rx(whole_on, whole)
+    return whole
+
+
+def copy(builder):
+    other = Builder(builder.slots)
+    other.events = [dict(item) for item in builder.events]
+    other.cycle = builder.cycle
+    other.seq = dict(builder.seq)
+    return other
+
+
+def test_later_peer_part_waits_until_the_tag_is_reused(monkeypatch):
+    """The host never returns the first part. The second waits at the lookup
+    with no bound and the third behind it, until DS0 gives the read up and
+    reuses its tag. Both are then stale, and the answer to the new read
+    alone reaches DS0."""
     monkeypatch.setattr(switch, "PEER_PARK_SLOTS", 0)
     builder, read, (first, second, third, fourth) = split_peer_read(parts=4)
-    builder.rx("UP1", second)
+    parts_up_both_ports(builder, first, second)
+    builder.rx("DS1", third)
+    builder.tx("UP1", third)
+    builder.rx("DS1", fourth)
+    builder.tx("UP1", fourth)
     builder.rx("UP1", third)
+    builder.add({"ev": "note"}, cycle=builder.cycle + 20000)
     early = builder.run(end=False)
     assert early.counts["peer_wait"] == 1 and early.counts["stale"] == 0
-    peer_read_timeout(builder, cycle=builder.cycle + 5000)
-    builder.add({"ev": "note"}, cycle=builder.cycle + 5000)
+    assert len(early.peer_waits["UP1"]) == 2
+    builder.tx("DS0", reuse_tag(builder, read))
     model = builder.run()
     assert model.violations == []
-    assert model.counts["peer_wait_timeout"] == 2 and model.counts["stale"] == 2
+    assert model.counts["stale"] == 2 and model.counts["tracked_key_reused"] == 1
+    assert not model.peer_waits["UP1"]
 
 
-def test_earlier_peer_part_behind_the_waiting_part_follows_its_drop(monkeypatch):
+def test_earlier_peer_part_behind_the_waiting_part_stays(monkeypatch):
     """The host turns the first part down on the link where the second
-    waits, so the first is looked up only once the second has been dropped
-    at the bound, and leaving then is no fault."""
+    waits, so the first is stuck behind it for as long as the read is
+    tracked, and leaving is a fault. A new read with the tag drops both,
+    and neither may pass as a part of it."""
     monkeypatch.setattr(switch, "PEER_PARK_SLOTS", 0)
     builder, read, (first, second) = split_peer_read()
-    builder.rx("UP1", second)
-    start = builder.cycle
+    parts_up_both_ports(builder, first, second)
     builder.rx("UP1", first)
-    builder.tx("DS0", first, cycle=start + 4100)
-    peer_read_timeout(builder)
+    builder.add({"ev": "note"}, cycle=builder.cycle + 10000)
+    stuck = copy(builder).run()
+    assert messages(stuck, "never completed") and stuck.counts["stale"] == 0
+    early = copy(builder)
+    early.tx("DS0", first)
+    assert messages(early.run(), "left while it waited")
+    whole = reuse_tag(builder, read)
+    swapped = copy(builder)
+    builder.tx("DS0", whole)
     model = builder.run()
     assert model.violations == []
-    assert model.counts["peer_wait_timeout"] == 1 and model.counts["stale"] == 1
+    assert model.counts["stale"] == 2
+    swapped.tx("DS0", first)
+    assert messages(swapped.run(), "must be dropped")
 
 
 def test_earlier_peer_part_passes_the_parked_part():
@@ -556,17 +596,53 @@ def test_earlier_peer_part_passes_the_parked_part():
     assert messages(swapped.run(), "requester expects 128")
 
 
-def test_parked_peer_part_dropped_after_the_bound():
+def test_parked_peer_part_kept_without_bound():
+    """A part set aside follows its earlier part however late the host
+    returns it, and a part set aside for good is no fault of the switch."""
     builder, read, (first, second) = split_peer_read()
     builder.rx("UP1", second)
-    peer_read_timeout(builder, cycle=builder.cycle + 4500)
+    builder.rx("UP0", first, cycle=builder.cycle + 9000)
+    builder.tx("DS0", first)
+    builder.tx("DS0", second)
     model = builder.run()
     assert model.violations == []
-    assert model.counts["peer_wait_timeout"] == 1 and model.counts["stale"] == 1
-    early, read, (first, second) = split_peer_read()
-    early.rx("UP1", second)
-    early.add({"ev": "end"}, cycle=early.cycle + 3000)
-    assert messages(early.run(end=False), "still set aside")
+    assert model.counts["peer_parked"] == 1 and model.counts["stale"] == 0
+    forever, read, (first, second) = split_peer_read()
+    forever.rx("UP1", second)
+    peer_read_timeout(forever, cycle=forever.cycle + 30000)
+    model = forever.run()
+    assert model.violations == [] and model.counts["stale"] == 0
+    assert len(model.peer_parked["UP1"]) == 1
+
+
+def test_parked_peer_part_never_counts_for_a_new_read():
+    """A part set aside when DS0 reuses the tag is stale, also though its
+    Byte Count fits the new read once the new read's first part has
+    passed."""
+    builder, read, (first, second) = split_peer_read()
+    parts_up_both_ports(builder, first, second)
+    peer_read_timeout(builder, cycle=builder.cycle + 6000)
+    builder.rx("DS0", read)
+    builder.tx("UP0", read)
+    builder.rx("UP0", read)
+    builder.tx("DS1", read)
+    new_first, new_second = [make_completion(read, slot_id(1), payload=bytes([0xA5]) * 64, byte_count=count,
+                                             lower_address=(read.address + offset) & 0x7F)
+                             for offset, count in ((0, 128), (64, 64))]
+    builder.rx("DS1", new_first)
+    builder.tx("UP1", new_first)
+    builder.rx("UP1", new_first)
+    builder.tx("DS0", new_first)
+    passed = copy(builder)
+    builder.rx("DS1", new_second)
+    builder.tx("UP1", new_second)
+    builder.rx("UP1", new_second)
+    builder.tx("DS0", new_second)
+    model = builder.run()
+    assert model.violations == []
+    assert model.counts["stale"] == 1 and not model.peer_parked["UP1"]
+    passed.tx("DS0", second)
+    assert messages(passed.run(), "must be dropped")
 
 
 def test_host_part_of_the_same_shape_is_stale_at_once():
@@ -585,21 +661,19 @@ def test_host_part_of_the_same_shape_is_stale_at_once():
 
 
 def test_walk_leaves_a_peer_part_waiting(monkeypatch):
-    """The walk re-issues the read on UP1, and the part still waits there;
-    the re-issue's answer, behind it, is looked up once the bound has
-    dropped the part and alone completes the read."""
+    """The walk re-issues the read on UP1 while the part waits at UP1's
+    lookup. A re-issue does not end the read, so the part and the
+    re-issue's answer behind it stay until DS0 gives the read up."""
     monkeypatch.setattr(switch, "PEER_PARK_SLOTS", 0)
     builder, read, (first, second) = split_peer_read()
     parts_up_both_ports(builder, first, second)
     builder.link("UP0", False)
     builder.tx("UP1", read)
-    model = builder.run(end=False)
-    assert model.counts["stale"] == 0 and model.peer_waits["UP1"]
-    whole = reissue_answer(builder, read)
-    builder.tx("DS0", whole, cycle=builder.cycle + 4200)
+    reissue_answer(builder, read)
+    peer_read_timeout(builder, cycle=builder.cycle + 20000)
     model = builder.run()
     assert model.violations == []
-    assert model.counts["peer_wait_timeout"] == 1 and model.counts["stale"] == 1
+    assert model.counts["stale"] == 0 and len(model.peer_waits["UP1"]) == 2
 
 
 def test_parked_peer_part_lets_the_reissue_answer_pass():
@@ -636,13 +710,101 @@ def test_fifth_later_peer_part_stops_the_ingress():
     assert model.counts["peer_parked"] == 4 and model.counts["peer_wait_passed"] == 5
 
 
-def test_drain_timeout_discards_parked_peer_parts():
-    builder, read, (first, second) = split_peer_read()
+def test_drain_timeout_discards_parked_peer_parts_of_the_dead_path():
+    """The read goes up on UP1 and its second part is set aside at UP1, which
+    goes down. The part is discarded with UP1's TLPs and the walk re-issues
+    the read on UP0 for all its bytes."""
+    builder = Builder().standard(acs=ACS_RR | ACS_CR, mode=1, affinity=0b1)
+    read = make_mem_read(slot_window(1), 32, slot_id(0), 9)
+    builder.rx("DS0", read)
+    builder.tx("UP1", read)
+    builder.rx("UP1", read)
+    builder.tx("DS1", read)
+    first, second = answer(read, parts=2, completer=slot_id(1))
+    builder.rx("DS1", first)
+    builder.tx("UP0", first)
+    builder.rx("DS1", second)
+    builder.tx("UP0", second)
     builder.rx("UP1", second)
     builder.link("UP1", False)
     builder.add({"ev": "drain_timeout", "port": "UP1"}, cycle=builder.cycle + 300)
     model = builder.run(end=False)
-    assert not model.peer_parked["UP1"] and model.counts["stale"] == 0
+    assert not model.peer_parked["UP1"] and model.counts["peer_kept"] == 0
+    builder.tx("UP0", read)
+    builder.rx("UP0", read)
+    builder.tx("DS1", read)
+    (whole,) = answer(read, completer=slot_id(1))
+    builder.rx("DS1", whole)
+    builder.tx("UP0", whole)
+    builder.rx("UP0", whole)
+    builder.tx("DS0", whole)
+    model = builder.run()
+    assert model.violations == []
+
+
+def kept_behind_full_park():
+    """Five reads of DS0 into DS1's window go up on UP0. DS1 sends each first
+    part on UP0, which the host keeps, and each second part on UP1 after a
+    move, which the host turns straight back down with a host write to DS2
+    behind them. Four second parts are set aside at UP1, and the fifth
+    waits at the lookup with the write behind it. UP1 then goes down."""
+    builder = Builder().standard(acs=ACS_RR | ACS_CR)
+    reads = [make_mem_read(slot_window(1) + 0x400 * index, 32, slot_id(0), 20 + index) for index in range(5)]
+    parts = []
+    for read in reads:
+        builder.rx("DS0", read)
+        builder.tx("UP0", read)
+        builder.rx("UP0", read)
+        builder.tx("DS1", read)
+        parts.append(answer(read, parts=2, completer=slot_id(1)))
+    for first, _ in parts:
+        builder.rx("DS1", first)
+        builder.ack("UP0", builder.tx("UP0", first))
+    builder.add({"ev": "bind", "source": "DS1", "path": 1})
+    for _, second in parts:
+        builder.rx("DS1", second)
+        builder.ack("UP1", builder.tx("UP1", second))
+    for _, second in parts:
+        builder.rx("UP1", second)
+    write = host_write(2)
+    builder.rx("UP1", write)
+    builder.link("UP1", False)
+    return builder, parts, write
+
+
+def test_dl_down_keeps_parts_of_reads_on_a_live_path():
+    """The five parts are kept across UP1's discard and its return, the
+    write that the dead link delivered behind the fifth is discarded, and a
+    write on the returned link is not. Once the host returns the first
+    parts on UP0, DS0 receives every read in address order."""
+    builder, parts, write = kept_behind_full_park()
+    builder.add({"ev": "drain_timeout", "port": "UP1"}, cycle=builder.cycle + 300)
+    builder.link("UP1", True, cycle=builder.cycle + 2000)
+    again = host_write(2, offset=0x40, fill=2)
+    builder.rx("UP1", again)
+    early = builder.run(end=False)
+    assert len(early.peer_parked["UP1"]) == 4 and len(early.peer_waits["UP1"]) == 1
+    assert early.counts["peer_kept"] == 5 and early.counts["discarded_behind_kept"] == 1
+    for first, second in parts:
+        builder.rx("UP0", first, cycle=builder.cycle + 600)
+        builder.tx("DS0", first)
+        builder.tx("DS0", second)
+    builder.tx("DS2", again)
+    model = builder.run()
+    assert model.violations == []
+    leaked = copy(builder)
+    leaked.tx("DS2", write)
+    assert messages(leaked.run(), "must be dropped")
+
+
+def test_kept_parts_discarded_when_their_path_goes_down():
+    """UP0, which tracks the reads, goes down as well. The kept parts are
+    discarded, and the walk re-issues every read whole."""
+    builder, parts, write = kept_behind_full_park()
+    builder.link("UP0", False, cycle=builder.cycle + 300)
+    model = builder.run(end=False)
+    assert not model.peer_parked["UP1"] and not model.peer_waits["UP1"]
+    assert model.counts["kept_discarded"] == 5 and len(model.reissues) == 5
 
 
 def test_exactly_one_completion_per_request():
