@@ -21,10 +21,11 @@ FULL_TESTS = ["main_path", "idle_latency", "mixed_dma", "upstream_busy_mix", "fa
               "slot_error_message_ahead_of_posted", "failover_reads_moved_twice_up0_returns",
               "failover_reads_moved_twice_up1_returns", "failover_survivor_dies_sweep",
               "failover_survivor_dies_holding_copies", "failover_returned_dies_in_copies_seed1",
-              "failover_returned_dies_in_copies_seed2", "failover_returned_dies_in_copies_seed3"]
+              "failover_returned_dies_in_copies_seed2", "failover_returned_dies_in_copies_seed3",
+              "reflected_split_slow_return", "reflected_split_dead_port"]
 # tests repeated on further seeds with CS_LONG=1
 LONG_SEEDS = [1, 2, 3, 4]
-LONG_REPEATS = ["mixed_dma", "failover_under_dma"]
+LONG_REPEATS = ["mixed_dma", "failover_under_dma", "reflected_split_slow_return_seeded"]
 LONG = os.environ.get("CS_LONG") == "1"
 
 # the failover acceptance runs on seeds 1 to 6 by name in every run; CS_SEED

@@ -1,14 +1,14 @@
 import cocotb
 
-from model.switch import PEER_PARK_SLOTS, PEER_WAIT_CYCLES
+from model.switch import PEER_PARK_SLOTS
 from model.tlp import make_mem_read
 from top.scenario import REFERENCE, bar_address
 from top.top_failover import kill
 from top.top_failover_corners import move
 from top.top_failover_deaths import drain_timeouts
-from top.top_split_reflected import (COMPLETER_SLOT, HOST_DELAY, PART_BYTES, PROMPT_DROP, REQUESTER_SLOT,
-                                     SplitPeerRead, WriteBehind, bring_up_redirected, every_part_in_order, finish,
-                                     idle_engine, stale_count)
+from top.top_split_reflected import (COMPLETER_SLOT, HOST_DELAY, PART_BYTES, PROMPT_COMPLETE, PROMPT_DROP,
+                                     REQUESTER_SLOT, SplitPeerRead, WriteBehind, bring_up_redirected,
+                                     every_part_in_order, finish, idle_engine, stale_count)
 
 READ_SLOT = 2
 HOST_TAG = 0xE5
@@ -145,7 +145,7 @@ async def reflected_split_park_dl_down(dut):
     split.answer_again()
     await split.wait_complete(4000)
     await idle_engine(env, f"the failover from {port}")
-    await env.cycles(PEER_WAIT_CYCLES // 2)
+    await env.cycles(PROMPT_COMPLETE)
     split.report()
     problems += split.reissue_problems()
     if await stale_count(env) != stale_before:
@@ -157,11 +157,11 @@ async def reflected_split_park_dl_down(dut):
 async def reflected_split_park_dl_down_live_read(dut):
     """Active/standby on UP0 with both links up. Slot 0's read goes up on
     UP0. Slot 3 sends the first part on UP0, which the host keeps, and the
-    second on UP1 after a MOVE, which comes straight back down and waits.
-    UP1 goes down, which leaves slot 0's read on the live path, so no walk
-    re-issues it. The host turns the first part down on UP0 600 cycles
-    later, and slot 0 must still receive its 128 bytes once, in address
-    order."""
+    second on UP1 after a MOVE, which comes straight back down and is set
+    aside. UP1 goes down, which leaves slot 0's read on the live path, so
+    the part is kept and no walk re-issues the read. The host turns the
+    first part down on UP0 600 cycles later, and slot 0 must receive both
+    parts in address order."""
     env = await bring_up_redirected(dut, "reflected_split_park_dl_down_live_read")
     split, port = await moved_split(env, 2, keep={0})
     await split.wait_arrived(1)
@@ -174,14 +174,8 @@ async def reflected_split_park_dl_down_live_read(dut):
     await env.cycles(HOST_DELAY)
     split.give_back(0)
     await split.wait_complete(2000)
-    if len(split.at_completer) > 1:
-        split.answer_again()
-        await split.wait_complete(2000)
     split.report()
-    problems = []
-    counts = [tlp.byte_count for _, tlp in split.at_requester]
-    received = b"".join(tlp.payload for _, tlp in split.at_requester)
-    if counts not in ([split.total, PART_BYTES], [split.total]) or received != split.data:
-        problems.append(f"slot 0 received Byte Counts {counts} and {len(received)} bytes, expected its "
-                        f"{split.total} bytes once in address order")
+    problems = split.problems()
+    if len(split.at_completer) > 1:
+        problems.append("the read was re-issued, although it was tracked on the live path")
     await finish(env, split, problems)

@@ -1,7 +1,6 @@
 import cocotb
 
 from model.config import ACS_CONTROL, ACS_CR, ACS_RR, VSEC
-from model.switch import PEER_PARK_SLOTS, PEER_WAIT_CYCLES
 from model.tlp import Tlp, bdf, make_completion, make_mem_read, make_mem_write
 from top.scenario import CT_ALL, REFERENCE, bar_address, bring_up
 from top.top_failover import FO_BUSY, VSEC_FO_STS, kill
@@ -19,14 +18,12 @@ HOST_DELAY = 600
 # cycles after UP0's return by which the failback of the slots has started
 FAILBACK_START = 1000
 ANSWER_WAIT = 4000
-# cycles past the wait bound within which a dropped part lets its ingress go
-BOUND_SLACK = 300
 # cycles within which a host completion is dropped without waiting
 PROMPT_DROP = 200
-# STALE_CNT is read from this many cycles before the wait bound, and one
-# read takes at most about POLL_STEP cycles
-POLL_LEAD = 200
-POLL_STEP = 32
+# cycles within which a read completes once all its parts are back
+PROMPT_COMPLETE = 2048
+# cycles for which a set-aside part is watched to show that it is kept
+KEEP_CYCLES = 10000
 
 
 def is_read(body):
@@ -39,6 +36,10 @@ def is_completion(body):
 
 def requester_of(body):
     return int.from_bytes(body[8:10] if is_completion(body) else body[4:6], "big")
+
+
+def tag_of(body):
+    return body[10] if is_completion(body) else body[6]
 
 
 class Arrivals:
@@ -104,22 +105,26 @@ class SplitPeerRead:
     With `host` the read goes to host memory instead, and the test sends
     the host's parts."""
 
-    def __init__(self, env, sizes, keep=(), host=False, keep_others=False):
+    def __init__(self, env, sizes, keep=(), host=False, keep_others=False, requester_slot=REQUESTER_SLOT,
+                 completer_slot=COMPLETER_SLOT, tag=TAG, function=FUNCTION, offset=0):
         self.env = env
         self.sizes = list(sizes)
         self.total = sum(self.sizes)
         self.keep = set(keep)
         self.keep_others = keep_others
         self.host = host
-        self.requester = bdf(env.endpoints[REQUESTER_SLOT][0].pcie_id.bus, 0, FUNCTION)
+        self.requester_slot = requester_slot
+        self.completer_slot = completer_slot
+        self.tag = tag
+        self.requester = bdf(env.endpoints[requester_slot][0].pcie_id.bus, 0, function)
         if host:
             self.completer = 0
             self.address = env.rc.alloc_region(4096)[0]
         else:
-            self.completer = int(env.endpoints[COMPLETER_SLOT][0].pcie_id)
-            self.address = bar_address(env, COMPLETER_SLOT)
+            self.completer = int(env.endpoints[completer_slot][0].pcie_id)
+            self.address = bar_address(env, completer_slot) + offset
         self.data = env.rng.randbytes(self.total)
-        self.read = make_mem_read(self.address, self.total // 4, self.requester, TAG)
+        self.read = make_mem_read(self.address, self.total // 4, self.requester, tag)
         self.parts = []
         offset = 0
         for size in self.sizes:
@@ -142,18 +147,19 @@ class SplitPeerRead:
         env = self.env
         env.host_port.intercept = self._at_host
         env.host_port.reflect = self._reflect
-        env.ports[1 + COMPLETER_SLOT].intercept = self._at_completer
-        env.ports[1 + REQUESTER_SLOT].intercept = self._at_requester
+        env.ports[1 + self.completer_slot].intercept = self._at_completer
+        env.ports[1 + self.requester_slot].intercept = self._at_requester
 
     def remove(self):
         env = self.env
         env.host_port.intercept = None
         env.host_port.reflect = None
-        env.ports[1 + COMPLETER_SLOT].intercept = None
-        env.ports[1 + REQUESTER_SLOT].intercept = None
+        env.ports[1 + self.completer_slot].intercept = None
+        env.ports[1 + self.requester_slot].intercept = None
 
     def _ours(self, body):
-        return requester_of(body) == self.requester and (is_read(body) or is_completion(body))
+        return (requester_of(body) == self.requester and (is_read(body) or is_completion(body))
+                and tag_of(body) == self.tag)
 
     def _reflect(self, body):
         return self._ours(body) and not self.host
@@ -176,19 +182,19 @@ class SplitPeerRead:
         return False
 
     def _at_completer(self, partner, body):
-        if is_read(body) and requester_of(body) == self.requester:
+        if is_read(body) and self._ours(body):
             self.at_completer.append((self.env.cycle, body))
             return True
         return False
 
     def _at_requester(self, partner, body):
-        if is_completion(body) and requester_of(body) == self.requester:
+        if is_completion(body) and self._ours(body):
             self.at_requester.append((self.env.cycle, Tlp(body)))
             return True
         return False
 
     async def issue(self):
-        self.env.partners[f"DS{REQUESTER_SLOT}"].send(self.read.raw)
+        self.env.partners[f"DS{self.requester_slot}"].send(self.read.raw)
         if self.host:
             await self.env.wait_for(lambda: self.at_host, 2000, "the read at the host")
         else:
@@ -197,7 +203,7 @@ class SplitPeerRead:
     async def send(self, *indexes):
         """The completer sends parts, which the host takes or turns back."""
         for index in indexes:
-            self.env.partners[f"DS{COMPLETER_SLOT}"].send(self.bodies[index])
+            self.env.partners[f"DS{self.completer_slot}"].send(self.bodies[index])
         await self.env.wait_for(lambda: all(index in self.up for index in indexes), 2000,
                                 f"parts {', '.join(str(index + 1) for index in indexes)} at the host")
 
@@ -209,7 +215,7 @@ class SplitPeerRead:
         size = read.request_byte_count()
         answer = make_completion(read, self.completer, payload=self.data[offset:offset + size],
                                  byte_count=size, lower_address=read.address & 0x7F)
-        self.env.partners[f"DS{COMPLETER_SLOT}"].send(answer.raw)
+        self.env.partners[f"DS{self.completer_slot}"].send(answer.raw)
 
     def give_back(self, index, port=None):
         """The host turns a kept part down, on the link it came up on unless
@@ -253,7 +259,7 @@ class SplitPeerRead:
         received = b"".join(tlp.payload for _, tlp in self.at_requester)
         data = b"".join(self.parts[index].payload for index in expected)
         if counts != wanted or received != data:
-            return [f"read {self.requester:04x} tag {TAG}: the requester received Byte Counts {counts} and "
+            return [f"read {self.requester:04x} tag {self.tag}: the requester received Byte Counts {counts} and "
                     f"{len(received)} bytes, expected {wanted} in address order"]
         return []
 
@@ -269,7 +275,7 @@ class SplitPeerRead:
     def end_outstanding(self):
         """The part that the switch dropped leaves the read outstanding, and
         the requester's Completion Timeout ends it."""
-        self.env.completion_timeout(f"DS{REQUESTER_SLOT}", self.requester, TAG)
+        self.env.completion_timeout(f"DS{self.requester_slot}", self.requester, self.tag)
 
 
 async def finish(env, split, problems):
@@ -427,42 +433,45 @@ class WriteBehind:
         self.env.partners[self.port].send(self.body)
 
 
-async def dropped_after_bound(env, split, index, stale_before, problems):
-    """Part `index` waited, set aside or at the lookup, and was dropped after
-    the bound. STALE_CNT is read from shortly before the bound until it
-    counts the part, and a read that starts after the drop sees it, so the
-    start of the last read without it bounds the drop from below. The write
-    behind a part at the lookup leaves no earlier, and soon after, and the
-    write behind a part set aside passes it at once."""
+async def kept_until_tag_reused(env, split, index, stale_before, problems):
+    """Part `index` is set aside and the host never returns the earlier
+    part. The write behind it passes at once, and the part stays for
+    KEEP_CYCLES without reaching the requester or STALE_CNT. The requester
+    then gives the read up and sends it again with the same tag, and the
+    completer answers the new read in two parts with other data, straight
+    back on the link of the part. The requester must receive the new
+    parts alone, and STALE_CNT counts the old part once. Returns the new
+    read."""
     arrived = split.arrived(index)
     seen = split.arrivals.seen
-    await env.cycles(arrived + PEER_WAIT_CYCLES - POLL_LEAD - env.cycle)
-    unchanged = counted = None
-    while env.cycle - arrived < PEER_WAIT_CYCLES + 2 * BOUND_SLACK:
-        start = env.cycle
-        if await stale_count(env) != stale_before:
-            counted = env.cycle
-            break
-        unchanged = start
-    if counted is None:
-        problems.append(f"STALE_CNT had not counted part {index + 1} {env.cycle - arrived} cycles after it arrived")
-    elif unchanged is None or unchanged - arrived < PEER_WAIT_CYCLES - POLL_STEP:
-        problems.append(f"part {index + 1} was dropped before a read of STALE_CNT that started "
-                        f"{None if unchanged is None else unchanged - arrived} cycles after the part arrived")
-    elif counted - arrived > PEER_WAIT_CYCLES + BOUND_SLACK:
-        problems.append(f"STALE_CNT counted part {index + 1} only {counted - arrived} cycles after it arrived")
     await env.wait_for(lambda: "write out" in seen, 2000, "the write behind the part at slot 1")
     waited = seen["write out"] - arrived
-    if PEER_PARK_SLOTS and waited > PROMPT_DROP:
+    if waited > PROMPT_DROP:
         problems.append(f"the write behind the set-aside part {index + 1} left slot 1's port {waited} cycles "
                         f"after the part arrived, expected at most {PROMPT_DROP}")
-    elif not PEER_PARK_SLOTS and not PEER_WAIT_CYCLES <= waited <= PEER_WAIT_CYCLES + BOUND_SLACK:
-        problems.append(f"the write behind part {index + 1} left slot 1's port {waited} cycles after the part "
-                        f"arrived, expected {PEER_WAIT_CYCLES} to {PEER_WAIT_CYCLES + BOUND_SLACK}")
-    env.dut._log.info(f"{env.name}: part {index + 1} arrived at cycle {arrived}; STALE_CNT unchanged in a read "
-                      f"started {None if unchanged is None else unchanged - arrived} cycles later and counted it "
-                      f"{None if counted is None else counted - arrived} cycles later; the write behind it "
-                      f"left {waited} cycles later")
+    await env.cycles(arrived + KEEP_CYCLES - env.cycle)
+    if await stale_count(env) != stale_before:
+        problems.append(f"STALE_CNT counted part {index + 1} within {KEEP_CYCLES} cycles, while its read was "
+                        f"tracked")
+    if split.at_requester:
+        problems.append(f"slot {split.requester_slot} received {len(split.at_requester)} parts, expected none")
+    split.report()
+    split.end_outstanding()
+    split.remove()
+
+    again = SplitPeerRead(env, split.sizes, requester_slot=split.requester_slot,
+                          completer_slot=split.completer_slot, tag=split.tag)
+    again.install()
+    await again.issue()
+    await again.send(*range(len(again.parts)))
+    await again.wait_complete(PROMPT_COMPLETE)
+    await env.cycles(PROMPT_DROP)
+    again.report()
+    problems += again.problems()
+    stale = await stale_count(env) - stale_before
+    if stale != 1:
+        problems.append(f"STALE_CNT rose by {stale} after the tag was reused, expected 1 for the old part")
+    return again
 
 
 async def moved_part_before_write(dut, name):
@@ -491,19 +500,14 @@ async def reflected_split_earlier_part_lost(dut):
     """Active/standby on UP0 with both links up. Slot 3 sends the first part
     of slot 0's read on UP0 and the host never returns it. After a MOVE to
     UP1 the second part comes back down on UP1, followed by a host write to
-    slot 1. The part waits and is dropped as stale once it has waited 4,096
-    cycles. The write passes a part that is set aside and otherwise leaves
-    after the drop, and slot 0's read stays outstanding until its own
-    Completion Timeout."""
+    slot 1. The part is set aside for as long as its read is tracked and
+    the write passes it. Slot 0's Completion Timeout ends the read, and
+    once slot 0 reuses the tag the part is dropped as stale and never
+    counts toward the new read."""
     env, split, stale_before = await moved_part_before_write(dut, "reflected_split_earlier_part_lost")
     problems = []
-    await dropped_after_bound(env, split, 1, stale_before, problems)
-    await env.cycles(500)
-    split.report()
-    if split.at_requester:
-        problems.append(f"slot 0 received {len(split.at_requester)} parts, expected none")
-    split.end_outstanding()
-    await finish(env, split, problems)
+    again = await kept_until_tag_reused(env, split, 1, stale_before, problems)
+    await finish(env, again, problems)
 
 
 @cocotb.test(skip=REFERENCE)
@@ -514,7 +518,7 @@ async def reflected_split_across_failover(dut):
     The host then turns the first part down on UP1, the only live link, so
     it arrives behind the waiting second part, followed by a host write to
     slot 1. The second part is set aside, the first passes it, and slot 0
-    receives both in address order, well before the wait bound."""
+    receives both in address order within 2,048 cycles."""
     env = await bring_up_redirected(dut, "reflected_split_across_failover", active_active=True,
                                     affinity=1 << REQUESTER_SLOT)
     split = SplitPeerRead(env, [PART_BYTES, PART_BYTES], keep={0})
@@ -530,10 +534,10 @@ async def reflected_split_across_failover(dut):
     split.give_back(0, "UP1")
     write.send()
     await split.wait_arrived(0, 1)
-    await split.wait_complete(PEER_WAIT_CYCLES // 2)
+    await split.wait_complete(PROMPT_COMPLETE)
     problems = []
     complete = split.at_requester[-1][0] - split.arrived(1) if split.at_requester else None
-    if complete is None or complete >= PEER_WAIT_CYCLES // 2:
+    if complete is None or complete >= PROMPT_COMPLETE:
         problems.append(f"the last part reached slot 0 {complete} cycles after the second part arrived")
     seen = split.arrivals.seen
     if "write out" not in seen:
@@ -545,13 +549,12 @@ async def reflected_split_across_failover(dut):
 async def reflected_split_wait_ended_by_failover(dut):
     """Active/standby on UP0 with both links up. Slot 3 sends the first part
     of slot 0's read on UP0 and the host keeps it. After a MOVE to UP1 the
-    second part comes back down on UP1 and waits, with a host write to slot
-    1 behind it. UP0 then goes down, and the failover walk re-issues the
-    read on UP1, which leaves the part waiting. The host turns the re-issue
-    down UP1 behind the part, and slot 3's answer to it alone completes
-    slot 0's read, after which the part is stale. Where the part is set
-    aside, the write and the re-issue pass it at once. Otherwise they wait
-    behind it until the bound drops it."""
+    second part comes back down on UP1 and is set aside, and a host write
+    to slot 1 behind it passes it. UP0 then goes down, and the failover walk
+    re-issues the read on UP1, which leaves the part set aside. The host
+    turns the re-issue down UP1 behind the part, it passes the part at
+    once, and slot 3's answer to it alone completes slot 0's read, after
+    which the part is stale."""
     env, split, stale_before = await moved_part_before_write(dut, "reflected_split_wait_ended_by_failover")
     await env.cycles(HOST_DELAY)
     problems = []
@@ -559,28 +562,17 @@ async def reflected_split_wait_ended_by_failover(dut):
     arrived = split.arrived(1)
     if split.at_requester:
         problems.append("the second part left before its read was answered")
-    if PEER_PARK_SLOTS and "write out" not in seen:
+    if "write out" not in seen:
         problems.append(f"the write behind the set-aside part had not left {env.cycle - arrived} cycles later")
-    if not PEER_PARK_SLOTS and "write out" in seen:
-        problems.append("the write behind the waiting part left before the walk")
     await kill(env, "UP0")
-    bound = 0 if PEER_PARK_SLOTS else PEER_WAIT_CYCLES
-    await env.wait_for(lambda: len(split.at_completer) == 2, bound + BOUND_SLACK + 2000,
-                       "the re-issued read at slot 3")
+    await env.wait_for(lambda: len(split.at_completer) == 2, 2000 + PROMPT_COMPLETE, "the re-issued read at slot 3")
     reached = env.cycle - arrived
-    if PEER_PARK_SLOTS and reached >= PEER_WAIT_CYCLES // 2:
+    if reached >= PROMPT_COMPLETE:
         problems.append(f"the re-issue reached slot 3 {reached} cycles after the second part arrived, behind "
                         f"the set-aside part")
-    if not PEER_PARK_SLOTS and not PEER_WAIT_CYCLES <= reached <= PEER_WAIT_CYCLES + BOUND_SLACK + 200:
-        problems.append(f"the re-issue reached slot 3 {reached} cycles after the second part arrived, expected "
-                        f"just after the bound dropped the part ahead of it")
     split.answer_again()
     await split.wait_complete(2000)
     split.report()
-    waited = seen["write out"] - arrived if "write out" in seen else None
-    if not PEER_PARK_SLOTS and (waited is None or not PEER_WAIT_CYCLES <= waited <= PEER_WAIT_CYCLES + BOUND_SLACK):
-        problems.append(f"the write behind the second part left slot 1's port {waited} cycles after the part "
-                        f"arrived, expected {PEER_WAIT_CYCLES} to {PEER_WAIT_CYCLES + BOUND_SLACK}")
     problems += split.reissue_problems()
     await env.cycles(200)
     stale = await stale_count(env) - stale_before
@@ -611,7 +603,7 @@ async def reflected_split_part_after_reissue(dut):
     split.give_back(1)
     await split.wait_arrived(1)
     split.answer_again()
-    await split.wait_complete(PEER_WAIT_CYCLES + 2000)
+    await split.wait_complete(ANSWER_WAIT + 2000)
     split.report()
     problems = split.reissue_problems()
     stale = await stale_count(env) - stale_before
