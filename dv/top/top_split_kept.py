@@ -9,7 +9,8 @@ from top.top_failover_deaths import drain_timeouts
 from top.top_split_parked import moved_split
 from top.top_split_reflected import (COMPLETER_SLOT, HOST_DELAY, KEEP_CYCLES, PART_BYTES, PROMPT_COMPLETE,
                                      SplitPeerRead, WriteBehind, bring_up_redirected, every_part_in_order,
-                                     failback, finish, idle_engine, path_problems, redirect_peers, stale_count)
+                                     failback, finish, idle_engine, path_problems, redirect_peers, slot_port,
+                                     stale_count)
 
 FULL_BUILD = int(os.environ.get("CS_NUM_SLOTS", "8")) > 4
 
@@ -67,9 +68,9 @@ class PeerReads:
         env = self.env
         env.host_port.intercept = lambda partner, body: any(read._at_host(partner, body) for read in self.reads)
         env.host_port.reflect = lambda body: any(read._reflect(body) for read in self.reads)
-        env.ports[1 + self.completer_slot].intercept = (
+        slot_port(env, self.completer_slot).intercept = (
             lambda partner, body: any(read._at_completer(partner, body) for read in self.reads))
-        env.ports[1 + self.requester_slot].intercept = (
+        slot_port(env, self.requester_slot).intercept = (
             lambda partner, body: any(read._at_requester(partner, body) for read in self.reads))
 
     def remove(self):

@@ -42,6 +42,11 @@ def tag_of(body):
     return body[10] if is_completion(body) else body[6]
 
 
+def slot_port(env, slot):
+    # env.ports holds the modules in the order they were added
+    return next(port for port in env.ports[1:] if port.partner.name == f"DS{slot}")
+
+
 class Arrivals:
     """Cycles at which chosen TLPs first cross chosen ports of the switch, fed
     from the port events like the trace."""
@@ -147,15 +152,15 @@ class SplitPeerRead:
         env = self.env
         env.host_port.intercept = self._at_host
         env.host_port.reflect = self._reflect
-        env.ports[1 + self.completer_slot].intercept = self._at_completer
-        env.ports[1 + self.requester_slot].intercept = self._at_requester
+        slot_port(env, self.completer_slot).intercept = self._at_completer
+        slot_port(env, self.requester_slot).intercept = self._at_requester
 
     def remove(self):
         env = self.env
         env.host_port.intercept = None
         env.host_port.reflect = None
-        env.ports[1 + self.completer_slot].intercept = None
-        env.ports[1 + self.requester_slot].intercept = None
+        slot_port(env, self.completer_slot).intercept = None
+        slot_port(env, self.requester_slot).intercept = None
 
     def _ours(self, body):
         return (requester_of(body) == self.requester and (is_read(body) or is_completion(body))
