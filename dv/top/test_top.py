@@ -21,7 +21,9 @@ FULL_TESTS = ["main_path", "idle_latency", "mixed_dma", "upstream_busy_mix", "fa
               "slot_error_message_ahead_of_posted", "failover_reads_moved_twice_up0_returns",
               "failover_reads_moved_twice_up1_returns", "failover_survivor_dies_sweep",
               "failover_survivor_dies_holding_copies", "failover_returned_dies_in_copies_seed1",
-              "failover_returned_dies_in_copies_seed2", "failover_returned_dies_in_copies_seed3"]
+              "failover_returned_dies_in_copies_seed2", "failover_returned_dies_in_copies_seed3",
+              "failover_returned_dies_before_sending_same_returns",
+              "failover_returned_dies_before_sending_survivor_dies"]
 # tests repeated on further seeds with CS_LONG=1
 LONG_SEEDS = [1, 2, 3, 4]
 LONG_REPEATS = ["mixed_dma", "failover_under_dma"]
@@ -108,6 +110,9 @@ LONG_ONLY_FURTHER = {
     "failover_survivor_returns_dies_in_first_held", "failover_returned_dies_in_own_held_active_active",
     "reflected_split_part_after_reissue", "reflected_split_host_completion_stale",
     "reflected_split_earlier_part_lost",
+    # CI runs seeds 1 and 2 of the returned path that dies before sending
+    "failover_returned_dies_before_sending_seed3", "failover_returned_dies_before_sending_seed4",
+    "failover_returned_dies_before_sending_seed5", "failover_returned_dies_before_sending_seed6",
 }
 # on Verilator the full build's simulator takes about 26 minutes of one core
 # to build, more than CI can spend on two cores, so there it is built and
@@ -170,6 +175,26 @@ KNOWN_FAILING = {
     "failover_returned_dies_in_copies_same_returns":
         "a split path is never resumed while the other path is down (doc/known_issues.rst, cs_fover)",
     "failover_returned_dies_in_own_held_same_returns":
+        "a split path is never resumed while the other path is down (doc/known_issues.rst, cs_fover)",
+    "failover_returned_dies_before_sending_same_returns":
+        "a split path is never resumed while the other path is down (doc/known_issues.rst, cs_fover)",
+    "failover_returned_dies_before_sending_survivor_dies":
+        "a split path is never resumed while the other path is down (doc/known_issues.rst, cs_fover)",
+    "failover_both_split_first_returns":
+        "when both paths are split neither is resumed (doc/known_issues.rst, cs_fover)",
+    "failover_both_split_survivor_returns":
+        "when both paths are split neither is resumed (doc/known_issues.rst, cs_fover)",
+    "failover_returned_dies_before_sending_seed1":
+        "a split path is never resumed while the other path is down (doc/known_issues.rst, cs_fover)",
+    "failover_returned_dies_before_sending_seed2":
+        "a split path is never resumed while the other path is down (doc/known_issues.rst, cs_fover)",
+    "failover_returned_dies_before_sending_seed3":
+        "a split path is never resumed while the other path is down (doc/known_issues.rst, cs_fover)",
+    "failover_returned_dies_before_sending_seed4":
+        "a split path is never resumed while the other path is down (doc/known_issues.rst, cs_fover)",
+    "failover_returned_dies_before_sending_seed5":
+        "a split path is never resumed while the other path is down (doc/known_issues.rst, cs_fover)",
+    "failover_returned_dies_before_sending_seed6":
         "a split path is never resumed while the other path is down (doc/known_issues.rst, cs_fover)",
 }
 

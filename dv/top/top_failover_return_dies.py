@@ -146,7 +146,7 @@ async def run_round(env, number, plan, notes, results):
     return anchored and copied and untaken > 0
 
 
-async def returned_path_dies(dut, name, rounds, active_active=False, active_path=0, seed=None):
+async def returned_path_dies(dut, name, rounds, active_active=False, active_path=0, seed=None, play=run_round):
     """Mixed DMA of every slot, peer traffic, AtomicOps and host reads, the
     host acknowledging up to 100 cycles late. In each round a path goes
     down holding unacknowledged TLPs and the other goes down while the
@@ -154,7 +154,7 @@ async def returned_path_dies(dut, name, rounds, active_active=False, active_path
     and goes down again while it sends held TLPs, and the paths come back
     one after the other. The host must see every requester's posted
     writes in order, each delivered, and every request must complete
-    once."""
+    once. Another round can be given as `play`."""
     env = await bring_up(dut, name, active_active=active_active, affinity=0b1010, active_path=active_path,
                          seed=seed)
     stop = []
@@ -164,7 +164,7 @@ async def returned_path_dies(dut, name, rounds, active_active=False, active_path
     notes = []
     reached = []
     for number, plan in enumerate(rounds, 1):
-        reached.append(await run_round(env, number, plan, notes, results))
+        reached.append(await play(env, number, plan, notes, results))
     await end_traffic(env, tasks, stop, results)
     regions.report()
     problems = env.finish()
