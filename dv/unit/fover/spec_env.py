@@ -112,8 +112,8 @@ class Link:
         self.unacked = []
         self.held = deque()
         self.last_link = deque()
-        self.split = False
-        self.free_last_first = False
+        self.last_rest = deque()
+        self.free_range = "held"
         self.reading = None
         self.read_pending = False
         self.done_pulse = False
@@ -133,17 +133,20 @@ class Link:
         self.read_log = []
 
     @property
-    def held_all(self):
-        return list(self.last_link) + list(self.held) if self.free_last_first else list(self.held) + list(
-            self.last_link)
+    def split(self):
+        return bool(self.last_link or self.last_rest)
+
+    def kept(self):
+        """Every held TLP in the order it is owed: the last link's range, then the held range."""
+        return list(self.last_link) + list(self.last_rest) + list(self.held)
 
     def unacked_flag(self):
-        if self.held or self.last_link:
+        if self.kept():
             return 1
         return int(not self.active and bool(self.unacked))
 
     def empty_flag(self):
-        return int(not self.held and not self.last_link and not self.unacked)
+        return int(not self.kept() and not self.unacked)
 
     def transmit(self, item, copy=False):
         seq = self.next_seq
@@ -162,15 +165,23 @@ class Link:
         self.down_cycle = env.cycle
         env.trace_link(self.path, False)
         if hold:
-            if self.held and self.unacked:
-                self.last_link = deque(item for _, item, _ in self.unacked)
-                self.split = True
-                self.free_last_first = False
+            sent = deque(item for _, item, _ in self.unacked)
+            env.owe(self.path, sent)
+            if self.split:
+                # frees of copies that committed before the DL-down still
+                # take the old last link's range, behind the unacknowledged copies
+                self.last_rest = deque(list(self.last_link) + list(self.last_rest))
+                if self.free_range == "last":
+                    self.free_range = "rest"
+                self.last_link = sent
+            elif self.held and sent:
+                self.last_link = sent
             elif not self.held:
-                self.held = deque(item for _, item, _ in self.unacked)
+                self.held = sent
         else:
             self.held.clear()
             self.last_link.clear()
+            self.last_rest.clear()
         self.unacked = []
         self.ack_due = []
         self.rx_drained = False
@@ -182,35 +193,37 @@ class Link:
         if not keep:
             self.held.clear()
             self.last_link.clear()
-            self.split = False
+            self.last_rest.clear()
+            self.free_range = "held"
         self.state = "training"
         self.train_left = TRAINING_CYCLES
 
     def free(self):
-        env = self.env
-        order = self.last_link if (self.split and self.free_last_first) else self.held
+        ranges = {"held": self.held, "last": self.last_link, "rest": self.last_rest}
+        order = ranges[self.free_range]
         if not order:
-            order = self.last_link if order is self.held else self.held
-        if not order:
-            env.error(f"UP{self.path}: fo_dll_free with nothing held")
+            self.env.error(f"UP{self.path}: fo_dll_free with nothing left in the range read ({self.free_range}), "
+                           f"{len(self.kept())} TLPs held")
             return None
         item = order.popleft()
-        if self.split and not self.held:
-            self.held = self.last_link
+        if not self.held and self.split:
+            self.held = deque(list(self.last_link) + list(self.last_rest))
             self.last_link = deque()
-            self.split = False
-            self.free_last_first = False
-        elif self.split and not self.last_link:
-            self.split = False
-            self.free_last_first = False
+            self.last_rest = deque()
+        if not self.split:
+            self.free_range = "held"
         return item
 
     def start_read(self):
-        # a split port's read stops after its last link's TLPs
+        # a split port's read stops after its last link's range
         if self.split:
-            self.free_last_first = True
+            self.last_link = deque(list(self.last_link) + list(self.last_rest))
+            self.last_rest = deque()
+            self.free_range = "last"
+        else:
+            self.free_range = "held"
         self.read_pending = False
-        order = list(self.last_link) if self.split else self.held_all
+        order = list(self.last_link) if self.split else list(self.held)
         queue = []
         for item in order:
             if item.number in self.lost_reads:
@@ -248,6 +261,7 @@ class Link:
             self.read_log.append((item, kind))
             if kind == "lost":
                 self.env.trace({"ev": "held_lost", "tlp": item.tlp.raw.hex()})
+                self.env.owed_lost(item)
             if not self.reading["queue"]:
                 self.reading = None
                 self.done_pulse = True
@@ -267,7 +281,7 @@ class Link:
                 self.go_down(env.out["fo_dll_hold"] >> self.path & 1)
         elif self.state == "training":
             if not self.mac_up:
-                self.state = "held" if (self.held or self.last_link) else "free"
+                self.state = "held" if self.kept() else "free"
             else:
                 self.train_left -= 1
                 if self.train_left <= 0:
@@ -281,7 +295,7 @@ class Link:
                     self.ing_idle = True
                     self.discard_idle_after = None
                     env.trace_link(self.path, True)
-        elif self.state == "free" and self.mac_up and not self.held and not self.last_link:
+        elif self.state == "free" and self.mac_up and not self.kept():
             self.release(keep=False)
         if not self.active and self.drain_at is not None and env.cycle >= self.drain_at and not self.ing_stuck:
             self.rx_drained = True
@@ -371,6 +385,7 @@ class Egress:
             return
         if item.cls == CLS_NP:
             self.take_np_credit()
+        env.check_new_tlp(self.path, item)
         self.inflight.append(("reg", item, env.cycle + env.rng.randint(3, 6)))
 
 
@@ -572,6 +587,14 @@ class Env:
         self.reissues = []
         self.write_offs = []
         self.written_off = set()
+        self.reissued_entries = []
+        self.written_off_entries = []
+        self.owed = []
+        self.owed_sent = []
+        self.owed_checked = 0
+        self.issued = []
+        self.resumes = []
+        self.standby_holds = False
         self.first_replay = []
         self.down_waiting = {}
         self.bind_history = []
@@ -761,7 +784,62 @@ class Env:
 
     # failover stream and read port
 
+    # TLPs owed to the host
+
+    def owe(self, path, sent):
+        """A DL-down: the unacknowledged TLPs of the link are older than every TLP still owed."""
+        self.owed_sent = [entry for entry in self.owed_sent if entry[0] != path]
+        self.owed[:0] = [item for item in sent if item.cls != CLS_NP]
+
+    def owed_lost(self, item):
+        for position, owed in enumerate(self.owed):
+            if owed.number == item.number:
+                del self.owed[position]
+                return
+
+    def owed_taken(self, path, item):
+        position = len(self.owed_sent)
+        numbers = [owed.number for owed in self.owed]
+        if item.number not in numbers[position:]:
+            self.error(f"UP{path}: copy of {item.tlp.describe()} (TLP {item.number}) is owed to no one")
+            return
+        found = numbers.index(item.number, position)
+        if found != position:
+            head = self.owed[position]
+            self.error(f"UP{path}: copy of {item.tlp.describe()} (TLP {item.number} of source {item.source}) "
+                       f"left ahead of {found - position} older owed TLPs, the oldest {head.tlp.describe()} "
+                       f"(TLP {head.number} of source {head.source})")
+            self.owed.insert(position, self.owed.pop(found))
+        self.owed_sent.append((path, item.number))
+        self.owed_checked += 1
+
+    def owed_committed(self, path, item):
+        if not self.owed_sent or self.owed_sent[0] != (path, item.number):
+            self.error(f"UP{path}: copy of TLP {item.number} committed out of the order it was taken")
+            self.owed_sent = [entry for entry in self.owed_sent if entry != (path, item.number)]
+        else:
+            self.owed_sent.pop(0)
+        self.owed_lost(item)
+
+    def check_new_tlp(self, path, item):
+        sending = len(self.owed_sent)
+        older = [owed for owed in self.owed[sending:] if owed.source == item.source]
+        if older:
+            self.error(f"UP{path}: new {item.tlp.describe()} of source {item.source} issued while its "
+                       f"{older[0].tlp.describe()} (TLP {older[0].number}) is still owed")
+        elif self.standby_holds and self.owed:
+            self.error(f"UP{path}: new TLP of source {item.source} issued while {len(self.owed)} held TLPs "
+                       f"are still owed")
+        if self.standby_holds and item.cls == CLS_NP:
+            due = [idx for path_index in range(2) for idx in self.tracker.due_on(path_index)]
+            if due:
+                self.error(f"UP{path}: non-posted {item.tlp.describe()} of source {item.source} issued while "
+                           f"{len(due)} tracked requests still wait for their walk")
+        self.issued.append((self.cycle, path, item))
+
     def copy_committed(self, path, item, kind):
+        if kind == "copy":
+            self.owed_committed(path, item)
         self.copies[path].append((self.cycle, item, kind))
         if item.token is not None:
             item.token["state"] = "committed"
@@ -801,13 +879,12 @@ class Env:
                     self.check_free(path, item)
             if snap["fo_dll_purge"] >> path & 1 and link.state == "held":
                 self.run_log.append((self.cycle, "purge", path))
-                if link.held or link.last_link:
-                    self.purged.append((self.cycle, path, list(link.held) + list(link.last_link)))
+                if link.kept():
+                    self.purged.append((self.cycle, path, link.kept()))
                 link.release(keep=False)
             if snap["fo_dll_resume"] >> path & 1 and link.state == "held":
                 self.run_log.append((self.cycle, "resume", path))
-                if link.split:
-                    self.error(f"UP{path} resumed although it is split")
+                self.resumes.append((self.cycle, path, link.split))
                 link.release(keep=True)
 
     def check_free(self, path, item):
@@ -878,6 +955,8 @@ class Env:
             item = self.match_copy(path, tlp, taking["cycle"])
             if item is None:
                 return
+        if kind == "copy":
+            self.owed_taken(path, item)
         egress.inflight.append((kind, item, self.cycle + self.rng.randint(2, 5)))
 
     def stream_lost(self, path, tlp):
@@ -931,6 +1010,7 @@ class Env:
         if any(entry["idx"] == idx for _, _, idx, _ in self.reissues):
             self.error(f"UP{path}: entry {entry['idx']} re-issued twice")
         self.reissues.append((self.cycle, path, entry["idx"], tlp))
+        self.reissued_entries.append(entry)
         self.pending_rw.append((self.cycle, entry["idx"], path))
         return Item(entry["item"].number, entry["item"].source, tlp)
 
@@ -964,6 +1044,7 @@ class Env:
             self.error(f"write-off of {entry['tlp'].describe()} with remaining {rem}, entry has {entry['rem']}")
         entry["written_off"] = True
         self.write_offs.append((self.cycle, match, port))
+        self.written_off_entries.append(entry)
         self.pending_cp.append((self.cycle, match))
         low, high = self.ca_delay
         self.ca_due.append((self.cycle + self.rng.randint(low, high), match, entry))
@@ -1229,6 +1310,8 @@ class Env:
         self.ca_due = []
         self.reissues = []
         self.written_off = set()
+        self.owed = []
+        self.owed_sent = []
         self.first_replay_done = set()
         self.dead_since = [None, None]
         self.count_q = 0

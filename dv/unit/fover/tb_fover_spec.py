@@ -64,13 +64,17 @@ def finish(env, runs, quiescent=True, replayed=None, moved=()):
         env.error(f"{env.done_pulses} failover-done pulses, {runs} runs expected")
     if status["count"] != runs:
         env.error(f"FO_STS COUNT {status['count']}, {runs} runs expected")
+    if quiescent and env.owed:
+        oldest = env.owed[0]
+        env.error(f"{len(env.owed)} held TLPs never sent, the oldest {oldest.tlp.describe()} "
+                  f"(TLP {oldest.number} of source {oldest.source})")
     for latency in env.first_replay:
         if latency > FAILOVER_BOUND:
             env.error(f"first replayed TLP {latency} cycles after DL-down, bound {FAILOVER_BOUND}")
     model = env.run_model(quiescent)
     env.dut._log.info(f"model counts {dict(model.counts)}")
     env.dut._log.info(f"first replay latencies {env.first_replay}, re-issues {len(env.reissues)}, "
-                      f"write-offs {len(env.write_offs)}, runs {env.run_log}")
+                      f"write-offs {len(env.write_offs)}, copies in owed order {env.owed_checked}, runs {env.run_log}")
     for text in model.violations[:20]:
         env.error(f"model: {text}")
     if replayed is not None and model.counts["replayed"] < replayed:
