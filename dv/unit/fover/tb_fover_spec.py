@@ -425,3 +425,222 @@ async def spec_stuck_ingress(dut):
         env.error("fo_ing_discard of UP0 still high once it is up again")
     await quiet(env)
     finish(env, 1)
+
+
+def link_states(env):
+    parts = []
+    for path, link in enumerate(env.links):
+        split = " split" if link.split else ""
+        parts.append(f"UP{path} {link.state}{split} link_up {int(link.mac_up)} "
+                     f"last link {len(link.last_link) + len(link.last_rest)} held {len(link.held)}")
+    return f"{', '.join(parts)}, FO_STS {status_fields(env)}, resumes {env.resumes}"
+
+
+def fail_now(env, what):
+    env.error(f"{what}: {link_states(env)}")
+    assert False, "\n".join(env.errors[:20])
+
+
+async def expect(env, condition, limit, what):
+    if not await env.wait_for(condition, limit, what):
+        fail_now(env, f"no {what}")
+
+
+def copies_since(env, path, cycle):
+    return sum(1 for when, _, kind in env.copies[path] if kind == "copy" and when >= cycle)
+
+
+def tracked_on(env, path):
+    return [entry for entry in env.tracker.entries.values()
+            if entry["path"] == path and not entry["quarantined"] and not entry["written_off"]]
+
+
+def sources_held(env):
+    return env.out["fo_xb_hold"] >> 6
+
+
+def check_down_status(env, dead):
+    status = status_fields(env)
+    if status["up"] or status["dead"] != dead:
+        env.error(f"both paths down: FO_STS {status}, DEAD {dead} expected")
+
+
+def check_answered(env, entries):
+    for entry in entries:
+        if entry["kind"] == 0:
+            if not any(done is entry for done in env.reissued_entries):
+                env.error(f"read {entry['tlp'].describe()} tracked on a dead path was never re-issued")
+        elif sum(1 for done in env.written_off_entries if done is entry) != 1:
+            env.error(f"{entry['tlp'].describe()} tracked on a dead path was not written off once")
+
+
+async def both_down_up1_empty(env):
+    env.standby_holds = True
+    await env.start()
+    await both_up(env)
+    env.traffic_rate = 0.06
+    await env.cycles(300)
+    env.links[0].ack_enabled = False
+    await env.cycles(150)
+    env.links[0].mac_up = False
+    await env.cycles(20)
+    env.links[1].mac_up = False
+    await env.cycles(200)
+    if env.links[1].kept() or not env.links[0].kept():
+        fail_now(env, "setup: UP0 should hold TLPs and UP1 nothing")
+
+
+async def returns_and_dies(env, path, copies, limit=3000):
+    """The path comes back and dies once the given number of copies have committed on its new link."""
+    start = env.cycle
+    env.links[path].mac_up = True
+    await expect(env, lambda: copies_since(env, path, start) >= copies, limit,
+                 f"{copies} copies committed on the new link of UP{path}")
+    env.links[path].mac_up = False
+    await env.cycles(200)
+
+
+async def recovers_alone(env, path, limit=4000):
+    """The path sends what was held, answers the tracked requests and carries new traffic, the other
+    path still down."""
+    issued = len(env.issued)
+    await expect(env, lambda: env.links[path].active and not env.owed and status_fields(env)["busy"] == 0
+                 and not any(env.tracker.due_on(index) for index in range(2)) and not sources_held(env)
+                 and len(env.issued) > issued + 20, limit, f"new traffic on UP{path} alone")
+    status = status_fields(env)
+    if status["up"] != 1 << path or status["dead"] or status["wait"]:
+        env.error(f"UP{path} recovered alone: FO_STS {status}")
+    for source in range(2, SOURCES):
+        if (env.out["fo_xb_bind"] >> source & 1) != path:
+            env.error(f"source {source} not bound to UP{path} once it recovered alone")
+
+
+async def all_back(env):
+    for link in env.links:
+        link.mac_up = True
+    await quiet(env, 8000)
+    finish(env, None)
+
+
+@cocotb.test()
+async def spec_split_resumed_other_empty(dut):
+    env = Env(dut, SEED)
+    await both_down_up1_empty(env)
+    await returns_and_dies(env, 0, copies=4)
+    if not env.links[0].split:
+        fail_now(env, "setup: UP0 should be split")
+    check_down_status(env, dead=1)
+    tracked = tracked_on(env, 0)
+    env.links[0].mac_up = True
+    await recovers_alone(env, 0)
+    check_answered(env, tracked)
+    await all_back(env)
+
+
+@cocotb.test()
+async def spec_split_held_after_other(dut):
+    env = Env(dut, SEED + 3)
+    env.standby_holds = True
+    await env.start()
+    await both_up(env)
+    env.traffic_rate = 0.06
+    await env.cycles(300)
+    for link in env.links:
+        link.ack_enabled = False
+    await env.cycles(150)
+    env.links[0].mac_up = False
+    await expect(env, lambda: copies_since(env, 1, 0) >= 10, 2000, "ten copies committed on UP1")
+    env.links[1].mac_up = False
+    await env.cycles(200)
+    other_held = {item.number for item in env.links[1].kept()}
+    await returns_and_dies(env, 0, copies=3)
+    last_link = list(env.links[0].last_link) + list(env.links[0].last_rest)
+    if not env.links[0].split or not env.links[1].kept() or any(
+            item.number not in other_held for item in last_link):
+        fail_now(env, "setup: UP0 should be split with copies of UP1's held TLPs only, UP1 still holding TLPs")
+    check_down_status(env, dead=3)
+    tracked = tracked_on(env, 0) + tracked_on(env, 1)
+    env.links[0].mac_up = True
+    await recovers_alone(env, 0)
+    check_answered(env, tracked)
+    await all_back(env)
+
+
+@cocotb.test()
+async def spec_split_other_returns_dies(dut):
+    env = Env(dut, SEED + 4)
+    await both_down_up1_empty(env)
+    await returns_and_dies(env, 0, copies=6)
+    if not env.links[0].split:
+        fail_now(env, "setup: UP0 should be split")
+    await env.cycles(env.rng.randint(100, 300))
+    env.links[1].ack_enabled = False
+    env.links[1].mac_up = True
+    await expect(env, lambda: env.links[1].active, 400, "return of UP1")
+    active_at = env.cycle
+    await expect(env, lambda: copies_since(env, 1, active_at) >= 1, 40,
+                 "copy of UP0's last link committed on UP1 within 40 cycles of its return")
+    await env.cycles(max(env.rng.randint(0, 2), 2 - (env.cycle - active_at)))
+    env.links[1].mac_up = False
+    env.dut._log.info(f"UP1 died {env.cycle - active_at} cycles after its return")
+    await env.cycles(200)
+    if not env.links[1].kept():
+        fail_now(env, "setup: UP1 should hold the copies it took")
+    env.dut._log.info(f"both down: {link_states(env)}")
+    tracked = tracked_on(env, 0) + tracked_on(env, 1)
+    env.links[0].mac_up = True
+    await recovers_alone(env, 0)
+    check_answered(env, tracked)
+    await all_back(env)
+
+
+@cocotb.test()
+async def spec_both_split(dut):
+    env = Env(dut, SEED + 5)
+    env.standby_holds = True
+    await env.start()
+    await both_up(env)
+    env.traffic_rate = 0.06
+    await env.cycles(300)
+    for link in env.links:
+        link.ack_enabled = False
+    await env.cycles(150)
+    env.links[0].mac_up = False
+    await expect(env, lambda: copies_since(env, 1, 0) >= 12, 2000, "twelve copies committed on UP1")
+    env.links[1].mac_up = False
+    await env.cycles(200)
+    await returns_and_dies(env, 0, copies=3)
+    if not env.links[0].split:
+        fail_now(env, "setup: UP0 should be split")
+    env.links[1].mac_up = True
+    await expect(env, lambda: env.links[1].active, 400, "return of UP1")
+    active_at = env.cycle
+    await expect(env, lambda: copies_since(env, 1, active_at) >= 1, 200, "copy of UP0's last link on UP1")
+    env.links[1].mac_up = False
+    await env.cycles(200)
+    if not (env.links[0].split and env.links[1].split):
+        fail_now(env, "setup: both paths should be split")
+    check_down_status(env, dead=3)
+    tracked = tracked_on(env, 0) + tracked_on(env, 1)
+    env.links[0].mac_up = True
+    await recovers_alone(env, 0)
+    check_answered(env, tracked)
+    await all_back(env)
+
+
+@cocotb.test()
+async def spec_split_resumed_dies_in_last_link(dut):
+    env = Env(dut, SEED + 6)
+    await both_down_up1_empty(env)
+    await returns_and_dies(env, 0, copies=12)
+    if not env.links[0].split:
+        fail_now(env, "setup: UP0 should be split")
+    await returns_and_dies(env, 0, copies=3)
+    if env.links[0].free_range != "rest":
+        fail_now(env, "setup: UP0 should die during the read of its last link's range")
+    check_down_status(env, dead=1)
+    tracked = tracked_on(env, 0)
+    env.links[0].mac_up = True
+    await recovers_alone(env, 0)
+    check_answered(env, tracked)
+    await all_back(env)

@@ -24,10 +24,32 @@ TESTS = [
     "spec_directed_failover",
     "spec_directed_move",
     "spec_stuck_ingress",
+    "spec_split_resumed_other_empty",
+    "spec_split_held_after_other",
+    "spec_split_other_returns_dies",
+    "spec_both_split",
+    "spec_split_resumed_dies_in_last_link",
 ]
 
+# tests that fail on the current RTL stay in the suite as expected failures;
+# doc/known_issues.rst gives the reasons
+SPLIT_NEVER_RESUMED = "a split path is never resumed (doc/known_issues.rst, cs_fover)"
+KNOWN_FAILING = {
+    "spec_split_resumed_other_empty": SPLIT_NEVER_RESUMED,
+    "spec_split_held_after_other": SPLIT_NEVER_RESUMED,
+    "spec_split_other_returns_dies": SPLIT_NEVER_RESUMED,
+    "spec_both_split": SPLIT_NEVER_RESUMED,
+    "spec_split_resumed_dies_in_last_link": SPLIT_NEVER_RESUMED,
+}
 
-@pytest.mark.parametrize("testcase", TESTS)
+
+def marked(name):
+    reason = KNOWN_FAILING.get(name)
+    marks = [pytest.mark.xfail(reason=reason, strict=False)] if reason else []
+    return pytest.param(name, marks=marks, id=name)
+
+
+@pytest.mark.parametrize("testcase", [marked(name) for name in TESTS])
 def test_fover_spec(testcase):
     run_cocotb(name="fover_spec", toplevel="cs_fover", sources=SOURCES, test_module="tb_fover_spec",
                testcase=testcase, test_dir=HERE)
