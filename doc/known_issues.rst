@@ -172,6 +172,14 @@ ended and then returns once more while the other path is still down. It never
 reaches DL_Active, because a split path is never resumed (cs_fover, below),
 and upstream traffic stays held until the other path returns.
 
+Five tests of the failover engine's testbench from the specification fail for
+the same reason and are in ``KNOWN_FAILING`` of
+``dv/unit/fover/test_fover_spec.py``: ``spec_split_resumed_other_empty``,
+``spec_split_held_after_other``, ``spec_split_other_returns_dies``,
+``spec_both_split`` and ``spec_split_resumed_dies_in_last_link``. In each,
+the split path's link is up while the other path stays down, and the path
+is still held, split and not resumed 4,000 cycles later (3,000 in the last).
+
 Registered boundaries
 ---------------------
 
@@ -267,7 +275,7 @@ Weaknesses
        the other path returns, takes the split path's copies and dies with
        some of them on its new link while it still holds TLPs of its own,
        both paths are split and neither is resumed, so upstream traffic stays
-       held (found by reasoning, no test in the suite). A
+       held (``spec_both_split`` shows it and fails). A
        path that came back as the source of the last transfer takes the other
        path's transfer while its own held TLPs sit ahead of the copies in its
        replay buffer, and acknowledged copies are not reused until those are
@@ -282,9 +290,11 @@ Weaknesses
        the failover include file and must match the egress's ring count. Its
        first unit testbench was written by its designer. A second one, written
        from the specification without reading the RTL (doc/verification.rst,
-       Failover engine testbench from the specification), passes, but drives
-       no non-posted write, damaged tracker row or damaged held TLP, does
-       not check FO_STS DEAD or UNANSWERED, and answers reads on the other
+       Failover engine testbench from the specification), passes except for
+       its five tests of split paths, but drives
+       no non-posted write, damaged tracker row or damaged held TLP, checks
+       FO_STS DEAD only in its tests of split paths and never checks
+       UNANSWERED, and answers reads on the other
        path in one part only: with split answers, one seed gave a re-issue
        byte count that the reference model disagreed with, and whether the
        bench's host model or the engine was wrong was not settled.

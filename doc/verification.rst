@@ -1151,9 +1151,10 @@ and saw only the port list of ``cs_fover``. The bound checkers of
 ``dv/checkers/fover_chk.f`` run in every test.
 
 Behavioural models stand in for the engine's neighbours: a data link layer per
-upstream port with its host (sequence numbers, ACKs after 20 to 60 cycles, a
-held range with the split rule, the replay read port, frees and purges, the
-receive drain 5 cycles and the ingress 17 cycles after DL-down), an upstream
+upstream port with its host (sequence numbers, ACKs after 20 to 60 cycles,
+the held range and a split port's last link's range, the replay read port,
+frees, purges and resumes, the receive drain 5 cycles and the ingress 17
+cycles after DL-down), an upstream
 egress per port (issue from the bound sources that are not held, commit three
 to six cycles later, rollback at DL-down, the failover stream taken only when
 nothing is issued and the class has credits), the upstream table of the
@@ -1161,6 +1162,28 @@ tracker (walk with four cycles of latency of the entries that are due,
 re-check, rewrite, copy marks, path counts), the write-off port of the containment engine and the slot
 queues with their posted-first order. The host answers every request it
 receives, reads in one or two parts, and may answer on the other path.
+
+The data link layer model keeps a split port's two ranges in the order in
+which they are owed, its last link's range ahead of its held range, and it
+keeps them across a resume. A read of a split port covers the last link's
+range only, on a dead port and on a live one, and the frees after its start
+take that range first. Once that range is empty the port is no longer split
+and the next read covers the held range. A DL-down of an upstream port ends
+in one of these states.
+
+===========================================  ===============================================
+port at the DL-down                          ranges afterwards
+===========================================  ===============================================
+nothing held                                 its unacknowledged TLPs become the held range
+TLPs held, none of them unacknowledged       unchanged
+TLPs held, and copies unacknowledged on      split, with those copies as the last link's
+the new link                                 range
+split and resumed, in or before the read     still split, with the unacknowledged copies
+of its last link's range                     ahead of the last link's TLPs not yet freed
+===========================================  ===============================================
+
+Frees that arrive after the DL-down and before the next read still take the
+range that was being read, because they belong to copies that had committed.
 
 Every outcome is judged twice. The bench checks the rules it takes from the
 specification: each copy is the oldest held TLP read and not yet copied, no
@@ -1172,8 +1195,14 @@ copy mark the cycle after, each write-off for a live non-read entry of the
 dead path with its remaining count, bindings changed only while every class of
 the source is held, every source held while no path is up or while its path is
 dead, ``fo_cfg_bind`` and ``fo_cfg_held`` against the crossbar outputs, and
-FO_STS UP, WAIT, DRAIN_WAITS and COUNT. The first replayed TLP must reach the
-MAC (first beat taken plus four cycles) within 512 cycles of DL-down. The
+FO_STS UP, WAIT, DRAIN_WAITS and COUNT. It also derives the order in which
+the held TLPs are owed to the host. At every DL-down the posted requests and
+completions that the link's host had not acknowledged go ahead of every TLP
+still owed. Each copy that an egress takes from a failover stream must be the
+oldest owed TLP not yet taken, no source may issue a new TLP while one of its
+own TLPs is owed, and nothing may be owed at a quiescent end. The first
+replayed TLP must reach the MAC (first beat taken plus four cycles) within
+512 cycles of DL-down. The
 reference model then runs over the trace of the slots' TLPs, the upstream
 links, ACKs, host answers and synthesized completions, and must report no
 violation: every unacknowledged posted request and completion replayed once
@@ -1205,17 +1234,39 @@ test                                        drives and checks
 ``spec_directed_move``                      MOVE of slot 2 to UP1, refused moves, failover and
                                             failback of the moved source
 ``spec_stuck_ingress``                      the dead ingress never empties: DRAIN_WAITS and discard
+``spec_split_resumed_other_empty``          UP1 dies holding nothing, UP0 is resumed and dies in its
+                                            own transfer (split), then returns alone
+``spec_split_held_after_other``             UP0 dies in the transfer of UP1's held TLPs, so its held
+                                            range goes after them, then returns alone
+``spec_split_other_returns_dies``           as the first, but UP1 returns, takes copies of UP0's
+                                            last link and dies 2 to 40 cycles after reaching
+                                            DL_Active, then UP0 returns
+``spec_both_split``                         as the second, but UP1 is resumed, takes copies of UP0's
+                                            last link and dies, so both paths are split, then UP0
+                                            returns
+``spec_split_resumed_dies_in_last_link``    as the first, but the resumed split UP0 dies in the read
+                                            of its last link's range and returns again
 ==========================================  ========================================================
 
-All 16 tests pass (``pytest dv/unit/fover/test_fover_spec.py``, 68 s on one
-core after the build), so none is listed in doc/known_issues.rst. Where the
+The five tests of split paths run in active/standby mode with the stricter
+hold rule of that mode: no source issues a TLP while held TLPs are owed, and
+no non-posted request while a tracked request waits for its walk. Each also
+checks FO_STS while both paths are down and once the returned path carries
+new traffic alone, and that every request tracked on a dead path at that
+point is re-issued (reads) or written off once (the rest).
+
+The first 16 tests pass. The five tests of split paths fail, because a split
+path is never resumed, and are expected failures listed in
+doc/known_issues.rst. The whole file takes 67 s on two workers with
+Verilator and 69 s with the team simulator. Where the
 drains end promptly the first replayed TLP reached the MAC 31 to 36 cycles
 after DL-down. It took 238 and 272 cycles in the back-pressure and stuck
 ingress tests and 337 cycles in the second failover of a random episode, all
 within the 512-cycle bound. No mutant of the engine was run against this bench.
 
 The bench drives no non-posted write (kind 1), no damaged tracker row and no
-damaged held TLP, and it does not check FO_STS DEAD or UNANSWERED.
+damaged held TLP. It checks FO_STS DEAD only in the tests of split paths and
+never checks UNANSWERED.
 
 Random initial state
 ~~~~~~~~~~~~~~~~~~~~
