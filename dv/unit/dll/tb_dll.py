@@ -1767,19 +1767,17 @@ async def nak_during_held_read(dut):
     await finish(harness, 20000)
 
 
-@cocotb.test(skip=os.environ.get("DLL_IS_UP", "0") != "1")
-async def failover_split_held(dut):
+async def split_port(dut, seed):
     """A port that came back with held TLPs sends copies of the older half,
     each held TLP freed as its copy commits, and dies again once the host
-    has acknowledged some of the copies. The next read returns only the
-    copies not acknowledged, and a read started again before they are all
-    freed returns those left. Once they are freed the port is no longer
-    split, and a read returns the held TLPs not yet copied."""
-    harness = DllHarness(dut, seed=61, partner=dict(ack_latency=300))
+    has acknowledged some of the copies, so it is split. Returns the
+    harness, the traffic, the held TLPs, the copies kept apart and the
+    number of held TLPs copied."""
+    harness = DllHarness(dut, seed=seed, partner=dict(ack_latency=300))
     harness.fo_hold = 1
     await harness.start()
     await harness.bring_up()
-    traffic = Traffic(61)
+    traffic = Traffic(seed)
     for body in traffic.mixed(40, max_payload=256):
         harness.send_egress(body)
     await harness.run(5000, until=lambda h: len(h.egr_accepted) >= 30)
@@ -1798,6 +1796,40 @@ async def failover_split_held(dut):
         raise TestFailure(f"only {len(held)} TLPs held")
 
     # back with the held TLPs, a host that acknowledges quickly
+    await resume(harness)
+    harness.partner.ack_latency = 100
+
+    # own read, then copies of the older half trickle out
+    if await own_read(harness) != held:
+        raise TestFailure("the live read did not return the held TLPs in order")
+    copies = held[:len(held) // 2]
+    harness.egr_start = 0.05
+    for body in copies:
+        harness.send_egress(body)
+    freed = free_on_commit(harness)
+    watch = AckedWatch(harness)
+    if not await harness.run(20000, until=lambda h: watch.count >= 2 and freed["count"] - watch.count >= 3):
+        raise TestFailure("no copy was acknowledged with three copies behind it")
+    if watch.count >= len(copies):
+        raise TestFailure("every copy was acknowledged before the link died, so the case was not reached")
+    harness.kill_link()
+    harness.egr_queue.clear()
+    await harness.run(40)
+    harness.watchers.remove(freed["watcher"])
+    watch.stop()
+    count = watch.count
+    committed = freed["count"]
+    if not harness._read("dll_fo_split"):
+        raise TestFailure("the port does not report its last link's TLPs kept apart")
+    dut._log.info("%d held, %d copies committed, %d acknowledged", len(held), committed, count)
+    expected = copies[count:committed]
+    if len(expected) < 2:
+        raise TestFailure(f"only {len(expected)} copies kept apart, so the case was not reached")
+    return harness, traffic, held, expected, committed
+
+
+async def resume(harness):
+    """The link of a held port comes back and the port is resumed."""
     harness.egr_accepted.clear()
     harness.commits = 0
     harness.partner.received.clear()
@@ -1805,103 +1837,286 @@ async def failover_split_held(dut):
     harness.ing_received.clear()
     harness.set_link(True)
     await harness.run(50)
+    if not harness.dl_down:
+        raise TestFailure("held port left DL_Inactive before it was resumed")
     harness.fo_resume = 1
     await harness.bring_up()
     await harness.run(100)
-    harness.partner.ack_latency = 100
 
-    # own read, then copies of the older half trickle out
+
+async def own_read(harness, limit=4000):
     harness.fo_read = []
     done = harness.fo_done
     harness.fo_start = 1
-    if not await harness.run(4000, until=lambda h: h.fo_done > done):
-        raise TestFailure("read of the held TLPs on the live port never ended")
-    if harness.fo_read != held:
-        raise TestFailure("the live read did not return the held TLPs in order")
-    copies = held[:len(held) // 2]
-    harness.egr_start = 0.05
-    for body in copies:
-        harness.send_egress(body)
-    freed = {"count": 0}
+    if not await harness.run(limit, until=lambda h: h.fo_done > done):
+        raise TestFailure("read of the kept TLPs never ended")
+    return list(harness.fo_read)
 
-    def free_on_commit(h):
-        if h.commits > freed["count"]:
+
+def free_on_commit(harness):
+    """Frees one kept TLP in the cycle after each commit, as the failover
+    engine does for its copies."""
+    freed = {"count": 0, "base": harness.commits}
+
+    def watcher(h):
+        if h.commits - freed["base"] > freed["count"]:
             h.fo_free = 1
             freed["count"] += 1
 
-    harness.watchers.append(free_on_commit)
+    freed["watcher"] = watcher
+    harness.watchers.append(watcher)
+    return freed
 
-    def acked(h):
-        return (h._read("dll_fo_seq_acked") + 1) % 4096
 
-    # the count of the link, taken until the link is down
-    last_acked = {"count": 0}
+class AckedWatch:
+    """TLPs of the link acknowledged by the host, taken until the link is
+    down, because a freeze moves the acknowledged count of the link."""
 
-    def watch_acked(h):
+    def __init__(self, harness):
+        self.harness = harness
+        self.count = 0
+        harness.watchers.append(self)
+
+    def __call__(self, h):
         if not h.dl_down:
-            last_acked["count"] = acked(h)
+            self.count = (h._read("dll_fo_seq_acked") + 1) % 4096
 
-    harness.watchers.append(watch_acked)
-    if not await harness.run(20000, until=lambda h: acked(h) >= 2 and freed["count"] - acked(h) >= 3):
-        raise TestFailure("no copy was acknowledged with three copies behind it")
-    if acked(harness) >= len(copies):
-        raise TestFailure("every copy was acknowledged before the link died, so the case was not reached")
-    harness.kill_link()
-    harness.egr_queue.clear()
-    await harness.run(40)
-    harness.watchers.remove(free_on_commit)
-    harness.watchers.remove(watch_acked)
-    count = last_acked["count"]
-    committed = freed["count"]
-    if not harness._read("dll_fo_split"):
-        raise TestFailure("the port does not report its last link's TLPs kept apart")
-    dut._log.info("%d held, %d copies committed, %d acknowledged", len(held), committed, count)
+    def stop(self):
+        self.harness.watchers.remove(self)
+
+
+async def free_all(harness, count):
+    for _ in range(count):
+        harness.fo_free = 1
+        await harness.run(1)
+    await harness.run(10)
+
+
+@cocotb.test(skip=os.environ.get("DLL_IS_UP", "0") != "1")
+async def failover_split_held(dut):
+    """The next read of a split port returns only the copies not
+    acknowledged, and a read started again before they are all freed
+    returns those left. Once they are freed the port is no longer split,
+    and a read returns the held TLPs not yet copied."""
+    harness, _, held, expected, committed = await split_port(dut, 61)
 
     # the next read stops after the unacknowledged copies
-    harness.fo_read = []
-    done = harness.fo_done
-    harness.fo_start = 1
-    if not await harness.run(4000, until=lambda h: h.fo_done > done):
-        raise TestFailure("read of the split port never ended")
-    expected = copies[count:committed]
-    if len(expected) < 2:
-        raise TestFailure(f"only {len(expected)} copies kept apart, so the case was not reached")
-    if harness.fo_read != expected:
-        raise TestFailure(f"split read returned {len(harness.fo_read)} TLPs, {len(expected)} expected: "
-                          f"{first_difference(harness.fo_read, expected)}")
+    read = await own_read(harness)
+    if read != expected:
+        raise TestFailure(f"split read returned {len(read)} TLPs, {len(expected)} expected: "
+                          f"{first_difference(read, expected)}")
 
     # one copy freed, then a read again: the copies left, still apart
     harness.fo_free = 1
     await harness.run(10)
     if not harness._read("dll_fo_split"):
         raise TestFailure("the port stopped reporting a split range with copies left")
-    harness.fo_read = []
-    done = harness.fo_done
-    harness.fo_start = 1
-    if not await harness.run(4000, until=lambda h: h.fo_done > done):
-        raise TestFailure("second read of the split port never ended")
-    if harness.fo_read != expected[1:]:
-        raise TestFailure(f"second split read returned {len(harness.fo_read)} TLPs, {len(expected) - 1} "
-                          f"expected: {first_difference(harness.fo_read, expected[1:])}")
+    read = await own_read(harness)
+    if read != expected[1:]:
+        raise TestFailure(f"second split read returned {len(read)} TLPs, {len(expected) - 1} "
+                          f"expected: {first_difference(read, expected[1:])}")
 
     # frees take the copies first, after which the port holds one range
-    for _ in range(len(expected) - 1):
-        harness.fo_free = 1
-        await harness.run(1)
-    await harness.run(10)
+    await free_all(harness, len(expected) - 1)
     if harness._read("dll_fo_split"):
         raise TestFailure("the port still reports a split range after its copies were freed")
-    harness.fo_read = []
-    done = harness.fo_done
-    harness.fo_start = 1
-    if not await harness.run(4000, until=lambda h: h.fo_done > done):
-        raise TestFailure("read after the frees never ended")
-    if harness.fo_read != held[committed:]:
+    if await own_read(harness) != held[committed:]:
         raise TestFailure("the held TLPs not copied are not what is left")
     harness.fo_purge = 1
     await harness.run(10)
     if harness.fo_unacked:
         raise TestFailure("held TLPs left after the purge")
+
+
+async def copy_range(harness, bodies, what):
+    """Copies of a range read on the live port go out, each freed when it
+    commits, until every one is freed."""
+    for body in bodies:
+        harness.send_egress(body)
+    freed = free_on_commit(harness)
+    if not await harness.run(20000, until=lambda h: freed["count"] == len(bodies)):
+        raise TestFailure(f"copies of the {what} not all committed: {freed['count']} of {len(bodies)}")
+    harness.watchers.remove(freed["watcher"])
+    await harness.run(10)
+
+
+@cocotb.test(skip=os.environ.get("DLL_IS_UP", "0") != "1")
+async def failover_split_resume(dut):
+    """A split port is resumed. It trains, sends nothing of its own, and
+    keeps both ranges. Its own read returns the split range, whose copies
+    go out and free it, after which it is no longer split, and a second
+    read returns the held TLPs not yet copied. The host receives the split
+    range, then the rest of the held range, then new TLPs."""
+    harness, traffic, held, expected, committed = await split_port(dut, 63)
+    await resume(harness)
+    if harness.partner.received:
+        raise TestFailure("the resumed split port sent kept TLPs on its own")
+    if not harness._read("dll_fo_split") or not harness.fo_unacked:
+        raise TestFailure("the resumed port lost its split range or its held range")
+
+    read = await own_read(harness)
+    if read != expected:
+        raise TestFailure(f"own read of the split range returned {len(read)} TLPs, {len(expected)} expected: "
+                          f"{first_difference(read, expected)}")
+    await copy_range(harness, read, "split range")
+    if harness._read("dll_fo_split") or not harness.fo_unacked:
+        raise TestFailure("split range not freed, or held range lost, after the copies committed")
+
+    rest = held[committed:]
+    read = await own_read(harness)
+    if read != rest:
+        raise TestFailure(f"own read of the held range returned {len(read)} TLPs, {len(rest)} expected")
+    await copy_range(harness, read, "held range")
+    if harness.fo_unacked:
+        raise TestFailure("kept TLPs still reported after every one was freed")
+    new = traffic.mixed(10, max_payload=256)
+    for body in new:
+        harness.send_egress(body)
+    await finish(harness, 20000)
+    if harness.partner.received != expected + rest + new:
+        raise TestFailure(f"host received {len(harness.partner.received)} TLPs out of order: "
+                          f"{first_difference(harness.partner.received, expected + rest + new)}")
+
+
+@cocotb.test(skip=os.environ.get("DLL_IS_UP", "0") != "1")
+async def failover_split_dies_in_own_read(dut):
+    """A resumed split port dies again while the copies of its split range
+    go out. It is split again, with its split range kept from the first TLP
+    whose copy the host has not acknowledged, and its held range as it was.
+    Frees that follow the death change nothing."""
+    harness, _, held, expected, committed = await split_port(dut, 67)
+    await resume(harness)
+    if await own_read(harness) != expected:
+        raise TestFailure("own read of the split range is not the split range")
+    harness.partner.ack_latency = 40
+    harness.egr_start = 0.01
+    for body in expected:
+        harness.send_egress(body)
+    freed = free_on_commit(harness)
+    watch = AckedWatch(harness)
+    if not await harness.run(20000, until=lambda h: watch.count >= 1 and freed["count"] - watch.count >= 1):
+        raise TestFailure("no copy was acknowledged with a copy behind it")
+    if watch.count >= len(expected):
+        raise TestFailure("every copy was acknowledged before the link died, so the case was not reached")
+    harness.kill_link()
+    harness.egr_queue.clear()
+
+    # a late free, as for a copy that committed just before the death
+    await harness.run(3)
+    harness.fo_free = 1
+    await harness.run(40)
+    harness.watchers.remove(freed["watcher"])
+    watch.stop()
+    count = watch.count
+    dut._log.info("%d in the split range, %d copies committed, %d acknowledged", len(expected),
+                  freed["count"], count)
+    if not harness._read("dll_fo_split"):
+        raise TestFailure("the port is not split after dying in its own read")
+    read = await own_read(harness)
+    if read != expected[count:]:
+        raise TestFailure(f"split read returned {len(read)} TLPs, {len(expected) - count} expected: "
+                          f"{first_difference(read, expected[count:])}")
+    await free_all(harness, len(expected) - count)
+    if harness._read("dll_fo_split"):
+        raise TestFailure("the port still reports a split range after it was freed")
+    if await own_read(harness) != held[committed:]:
+        raise TestFailure("the held range changed across the death")
+
+
+@cocotb.test(skip=os.environ.get("DLL_IS_UP", "0") != "1")
+async def failover_split_dies_after_own_read(dut):
+    """A resumed split port whose split range has emptied dies during its
+    own read of the held range. Its unacknowledged copies, of both ranges,
+    become its split range, and the held TLPs not yet freed stay held."""
+    harness, _, held, expected, committed = await split_port(dut, 71)
+    await resume(harness)
+    if await own_read(harness) != expected:
+        raise TestFailure("own read of the split range is not the split range")
+    harness.partner.ack_latency = 300
+    await copy_range(harness, expected, "split range")
+    if harness._read("dll_fo_split"):
+        raise TestFailure("split range not freed")
+    rest = held[committed:]
+    if await own_read(harness) != rest:
+        raise TestFailure("own read of the held range is not the rest of the held range")
+    harness.partner.ack_latency = 100
+    harness.egr_start = 0.05
+    for body in rest:
+        harness.send_egress(body)
+    freed = free_on_commit(harness)
+    watch = AckedWatch(harness)
+    if not await harness.run(20000, until=lambda h: freed["count"] >= 2 and h.commits - watch.count >= 3):
+        raise TestFailure("copies of the held range did not go out")
+    if freed["count"] >= len(rest):
+        raise TestFailure("every held TLP was copied before the link died, so the case was not reached")
+    harness.kill_link()
+    harness.egr_queue.clear()
+    await harness.run(40)
+    harness.watchers.remove(freed["watcher"])
+    watch.stop()
+    sent = expected + rest[:freed["count"]]
+    kept = sent[watch.count:harness.commits]
+    dut._log.info("%d copies, %d acknowledged", harness.commits, watch.count)
+    if not harness._read("dll_fo_split"):
+        raise TestFailure("the port is not split after dying in its own read of the held range")
+    read = await own_read(harness)
+    if read != kept:
+        raise TestFailure(f"split read returned {len(read)} TLPs, {len(kept)} expected: "
+                          f"{first_difference(read, kept)}")
+    await free_all(harness, len(kept))
+    if await own_read(harness) != rest[freed["count"]:]:
+        raise TestFailure("the held TLPs not copied are not what is left")
+
+
+async def read_across_nak(harness, traffic, expected, seed, what):
+    """A slow own read of a kept range while new TLPs trickle out, one of
+    them corrupted, so a replay takes the reader in the middle of the read."""
+    harness.fo_ready_rate = 0.05
+    harness.egr_start = 0.1
+    for body in traffic.mixed(30, max_payload=128):
+        harness.send_egress(body)
+    state = {"flipped": None, "read_at_replay": None, "replays": len(harness.mac.replay_starts)}
+
+    def corrupt_tx(packet):
+        if packet.is_tlp and state["flipped"] is None and harness.fo_read:
+            state["flipped"] = harness.mac.cycle
+            return [flip_bit(packet, random.Random(seed))]
+        return [packet]
+
+    def watch(h):
+        if state["read_at_replay"] is None and len(h.mac.replay_starts) > state["replays"]:
+            state["read_at_replay"] = len(h.fo_read)
+
+    harness.mac.tx_faults.hook = corrupt_tx
+    harness.watchers.append(watch)
+    read = await own_read(harness, limit=30000)
+    harness.watchers.remove(watch)
+    harness.mac.tx_faults.hook = None
+    harness.fo_ready_rate = 1.0
+    if state["read_at_replay"] is None or state["read_at_replay"] >= len(expected):
+        raise TestFailure(f"no replay took the reader during the read of the {what}")
+    if read != expected:
+        raise TestFailure(f"read of the {what} across a replay returned {len(read)} TLPs, {len(expected)} "
+                          f"expected: {first_difference(read, expected)}")
+    harness.egr_start = 1.0
+    await harness.run_until_quiet(20000)
+    await free_all(harness, len(expected))
+
+
+@cocotb.test(skip=os.environ.get("DLL_IS_UP", "0") != "1")
+async def nak_during_split_read(dut):
+    """A NAK during the own read of either range of a resumed split port
+    replays at the next TLP boundary of the read, which resumes where it
+    stopped and returns every TLP of the range once."""
+    harness, traffic, held, expected, committed = await split_port(dut, 73)
+    await resume(harness)
+    await read_across_nak(harness, traffic, expected, 73, "split range")
+    if harness._read("dll_fo_split"):
+        raise TestFailure("split range not freed")
+    await read_across_nak(harness, traffic, held[committed:], 74, "held range")
+    if harness.fo_unacked:
+        raise TestFailure("kept TLPs left after the frees")
+    await finish(harness, 20000)
 
 
 @cocotb.test(skip=os.environ.get("DLL_IS_UP", "0") != "1")

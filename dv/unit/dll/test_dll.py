@@ -51,7 +51,9 @@ TESTS = [
     "link_loss_asks_no_link_down",
 ]
 UP_TESTS = ["failover_read_back", "failover_resume_keeps_held", "nak_during_held_read",
-            "failover_split_held", "failover_read_table_double_error"]
+            "failover_split_held", "failover_split_resume", "failover_split_dies_in_own_read",
+            "failover_split_dies_after_own_read", "nak_during_split_read",
+            "failover_read_table_double_error"]
 
 
 def expand(filelist):
