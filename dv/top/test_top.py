@@ -166,12 +166,7 @@ assert not unknown, f"not a top-level test: {sorted(unknown)}"
 
 # tests that fail on the current RTL stay in the suite as expected failures,
 # by name or by (build, name); doc/known_issues.rst gives the reasons
-KNOWN_FAILING = {
-    "failover_returned_dies_in_copies_same_returns":
-        "a split path is never resumed while the other path is down (doc/known_issues.rst, cs_fover)",
-    "failover_returned_dies_in_own_held_same_returns":
-        "a split path is never resumed while the other path is down (doc/known_issues.rst, cs_fover)",
-}
+KNOWN_FAILING = {}
 
 
 def expand(path):
