@@ -16,19 +16,18 @@ READS_BEFORE_DOWN = 8
 # then new ones before the other path comes back
 ALONE_CYCLES = 1500
 
-# how a path ends a stay: ("quiet", n) goes down n cycles after DL_Active,
-# before its host has received a TLP on the new link; ("starts", n) goes down
-# n cycles after the first TLP begins on the new link, before its host has
-# received it; ("active", n) goes down n cycles after DL_Active; ("sent", n)
-# goes down once n of the other path's held TLPs have left on it, while some
-# of its own are still held
+# how a path ends a stay: ("starts", n) goes down n cycles after the first
+# TLP begins on the new link, and every TLP on that link is lost with it, so
+# that its host receives none; ("active", n)
+# goes down n cycles after DL_Active; ("sent", n) goes down once n of the
+# other path's held TLPs have left on it, while some of its own are still held
 #
 # one round: the first path down, when the other follows it (("cycles", n)
 # after it, or ("copies", n) once n copies have left on it), how the first
 # path's return ends, how a return of the other path in between ends (None
 # for no such return), and which path then returns alone
 Rerun = namedtuple("Rerun", "first second_down first_stay other_stay alone",
-                   defaults=("UP0", ("cycles", 20), ("quiet", 23), None, "UP0"))
+                   defaults=("UP0", ("cycles", 20), ("starts", 0), None, "UP0"))
 
 
 class Holdings:
@@ -68,6 +67,10 @@ def dl_down(env, port):
     return env.up.read("dl_down") >> UP_PORTS.index(port) & 1
 
 
+def lost_with_link(packet):
+    return [] if packet.is_tlp else [packet]
+
+
 async def tlp_start(env, port):
     index = UP_PORTS.index(port)
     for _ in range(ANCHOR_LIMIT):
@@ -99,6 +102,8 @@ async def stay(env, port, plan, holdings, results):
         target = holdings.owed[other(port)]
         reached = await wait_count(env, Anchor(env, port, target), count)
     elif kind == "starts":
+        # a TLP of one beat would otherwise reach the host in the cycle it begins
+        env.macs[port].tx_faults.hook = lost_with_link
         reached = await tlp_start(env, port)
         await env.cycles(count)
     else:
@@ -108,8 +113,9 @@ async def stay(env, port, plan, holdings, results):
 
     holdings.down(port)
     await kill(env, port)
+    env.macs[port].tx_faults.hook = None
     delivered = len(env.partners[port].received) - received
-    if kind in ("quiet", "starts"):
+    if kind == "starts":
         reached = reached and delivered == 0
     elif kind == "sent":
         reached = reached and own_left > 0
@@ -207,9 +213,9 @@ async def rerun(dut, name, rounds, seed=None):
 @cocotb.test(skip=REFERENCE)
 async def failover_returned_dies_before_sending_same_returns(dut):
     """Active/standby on UP0. UP0 goes down with reads tracked, UP1 20
-    cycles later, UP0 returns and goes down again 23 cycles after DL_Active,
-    before its host has received a TLP on the new link, and UP0 returns
-    while UP1 stays down."""
+    cycles later, UP0 returns and goes down again as the first TLP begins on
+    the new link, before its host has received any, and UP0 returns while
+    UP1 stays down."""
     await rerun(dut, "failover_returned_dies_before_sending_same_returns", [Rerun()])
 
 
@@ -274,5 +280,5 @@ async def failover_returned_dies_before_sending_seed6(dut):
 
 async def rerun_seeded(dut, seed):
     gap = random.Random(seed).randrange(10, 61)
-    plan = Rerun(second_down=("cycles", gap), first_stay=("starts", 0))
+    plan = Rerun(second_down=("cycles", gap))
     await rerun(dut, f"failover_returned_dies_before_sending_seed{seed}", [plan], seed=seed)
