@@ -6,10 +6,10 @@ from cocotb.triggers import RisingEdge
 
 from top.scenario import REFERENCE
 from top.top_failover import kill
-from top.top_failover_survivor import first_tlp_begins
 from top.top_failover_return_dies import (ANCHOR_LIMIT, BOTH_DOWN_CYCLES, OWED_BEFORE_DOWN, OWED_WAIT, RETURN_GAP,
                                           SETTLE_CYCLES, SURVIVOR_COPIES, TRAINING_LIMIT, UP_PORTS, Anchor, held,
                                           other, returned_path_dies, wait_count)
+from top.top_failover_survivor import first_tlp_begins
 
 READS_BEFORE_DOWN = 8
 # cycles that a path which returned alone is watched for its kept TLPs and
@@ -18,9 +18,9 @@ ALONE_CYCLES = 1500
 
 # how a path ends a stay: ("starts", n) goes down n cycles after the first
 # TLP begins on the new link, and every TLP on that link is lost with it, so
-# that its host receives none; ("active", n)
-# goes down n cycles after DL_Active; ("sent", n) goes down once n of the
-# other path's held TLPs have left on it, while some of its own are still held
+# that its host receives none; ("active", n) goes down n cycles after
+# DL_Active; ("sent", n) goes down once n of the other path's held TLPs have
+# left on it, while some of its own are still held
 #
 # one round: the first path down, when the other follows it (("cycles", n)
 # after it, or ("copies", n) once n copies have left on it), how the first
@@ -231,7 +231,7 @@ async def failover_returned_dies_before_sending_survivor_dies(dut):
 @cocotb.test(skip=REFERENCE)
 async def failover_both_split_first_returns(dut):
     """UP0 goes down, UP1 goes down once four of UP0's copies have left on
-    it, UP0 returns and goes down again after one of UP1's copies. UP1
+    it, UP0 returns and goes down again after two of UP1's copies. UP1
     returns, sends one of UP0's kept copies and goes down again while it
     still holds TLPs of its own. UP0 then returns alone."""
     plan = Rerun(second_down=("copies", SURVIVOR_COPIES), first_stay=("sent", 2), other_stay=("sent", 1))
