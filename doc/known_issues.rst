@@ -158,19 +158,30 @@ Continuous integration
 ``.ci/run`` passed on clean clones of commit ``73f71f7`` in 3,566 s bound
 to two cores and in 1,142 s on eight (doc/verification.rst, Tests in CI),
 within the 80 and 30 minutes aimed at. The margin on two cores is about 20
-minutes, and CI leaves 117 four-slot tests to the long regression to keep
+minutes, and CI leaves 121 four-slot tests to the long regression to keep
 it (``LONG_ONLY`` and ``LONG_ONLY_FURTHER`` of ``dv/top/test_top.py``).
+The tests of ``top_failover_split_paths`` came later and were not part of
+that run. The six of them that CI runs took about 11 minutes of one core in
+the team simulator, which the margin on two cores covers.
 
 Failing tests
 -------------
 
-Two top-level tests fail on the current RTL and are in ``KNOWN_FAILING``:
-``failover_returned_dies_in_copies_same_returns`` and
-``failover_returned_dies_in_own_held_same_returns``. In both, a path that came
-back while both paths were down goes down again before its own transfer has
-ended and then returns once more while the other path is still down. It never
-reaches DL_Active, because a split path is never resumed (cs_fover, below),
-and upstream traffic stays held until the other path returns.
+Twelve top-level tests fail on the current RTL and are in ``KNOWN_FAILING``:
+``failover_returned_dies_in_copies_same_returns``,
+``failover_returned_dies_in_own_held_same_returns`` and the ten tests of
+``top_failover_split_paths``. In each, a path that came back while both paths
+were down goes down again before its own transfer has ended, either while it
+sends held TLPs or before its host has received any TLP on the new link, and
+then returns while the other path is still down. It never reaches DL_Active,
+because a split path is never resumed (cs_fover, below), and upstream traffic
+stays held until the other path returns. In
+``failover_both_split_first_returns`` and
+``failover_both_split_survivor_returns`` both paths are split, and neither
+reaches DL_Active within 20,000 cycles even once both links are up. In
+``failover_returned_dies_before_sending_survivor_dies`` the rounds in which
+UP1 goes down 2 and 12 cycles after DL_Active fail. In the rounds of 23 and
+40 cycles UP0 is resumed.
 
 Registered boundaries
 ---------------------
@@ -261,13 +272,16 @@ Weaknesses
      - A path that came back while both were down and died again before its
        own transfer ended, keeping copies from its new link (split), is never
        resumed, so it stays down, link up, until the other path returns
-       (``failover_returned_dies_in_copies_same_returns`` and
-       ``failover_returned_dies_in_own_held_same_returns`` show it and fail,
-       and are in ``KNOWN_FAILING``). When
+       (``failover_returned_dies_in_copies_same_returns``,
+       ``failover_returned_dies_in_own_held_same_returns`` and the
+       ``failover_returned_dies_before_sending`` tests show it and fail,
+       and are in ``KNOWN_FAILING``). This includes a path that goes down
+       before its host has received any TLP on the new link. When
        the other path returns, takes the split path's copies and dies with
        some of them on its new link while it still holds TLPs of its own,
        both paths are split and neither is resumed, so upstream traffic stays
-       held (found by reasoning, no test in the suite). A
+       held (``failover_both_split_first_returns`` and
+       ``failover_both_split_survivor_returns`` show it and fail). A
        path that came back as the source of the last transfer takes the other
        path's transfer while its own held TLPs sit ahead of the copies in its
        replay buffer, and acknowledged copies are not reused until those are

@@ -873,6 +873,47 @@ test                                                   first down, returned path
                                                        UP0
 =====================================================  ==============================================
 
+A returned path that goes down again shortly after DL_Active, and the case
+in which both paths keep copies from their last links
+(``top_failover_split_paths``). The traffic, the host and the checks are
+those of ``top_failover_return_dies``, and UP0 goes down with at least eight
+unacknowledged TLPs and eight tracked reads. Each round ends with one path
+returning while the other stays down. That path must reach DL_Active within
+4,000 cycles and, within the next 1,500 cycles, send every TLP still owed to
+the host and at least one newer TLP. The owed TLPs are followed from what
+left on each link and what the model saw unacknowledged at each DL-down. A
+round whose returned path goes down after its host has received a TLP on the
+new link, or whose second return does not leave that path holding TLPs of its
+own, fails as not reaching its case:
+
+=======================================================  ==================================================
+test                                                     UP1 down after UP0; UP0's return ends; UP1's
+                                                         return ends; alone
+=======================================================  ==================================================
+``failover_returned_dies_before_sending_same_returns``   20 cycles; as the first TLP begins on the new
+                                                         link; none; UP0
+``failover_returned_dies_before_sending_survivor_dies``  the same, then UP1 returns and goes down 2, 12, 23
+                                                         and 40 cycles after DL_Active, one round each;
+                                                         UP0
+``failover_both_split_first_returns``                    four copies; after two of UP1's copies; after one
+                                                         of UP0's kept copies; UP0
+``failover_both_split_survivor_returns``                 the same; UP1
+``failover_returned_dies_before_sending_seed1`` to       10 to 60 cycles, drawn from the seed; as the
+``seed6``                                                first TLP begins; none; UP0
+=======================================================  ==================================================
+
+In the tests above the returned path goes down in the cycle after its first
+TLP begins, and the TLPs that the switch sends on that link until then are
+lost with it, so that its host receives none. A fixed delay after DL_Active
+is not used, because the first TLP leaves at a different cycle on each build
+and seed. On the four-slot build it began 26 to 31 cycles after the host's
+DL_Active. A DL-down 23 cycles after DL_Active left the returned path
+unresumed on one seed of six there, and in neither full-build test on the
+default seed.
+
+The first two also run on the full build in the long regression. CI runs
+seeds 1 and 2 of the seeded test, and the long regression seeds 3 to 6.
+
 ``top_tests`` holds the earlier tests, including the failover, containment and
 performance tests:
 
@@ -1424,9 +1465,9 @@ seed or a comma list, runs it on the seeds given. Hot reset seeds 3 to 8
 The cases that ``make test-long`` runs beyond CI are found by collecting
 ``dv/top/test_top.py`` with and without ``CS_LONG=1`` and taking those that
 are added or no longer skipped. With the switch in the team simulator there
-are 172: 24 acceptance seeds, six hot reset seeds, 16 cases of
-``test_long``, 117 four-slot tests (14 of ``LONG_ONLY`` and 103 of
-``LONG_ONLY_FURTHER``) and nine tests of the full build. Of the unit tests,
+are 178: 24 acceptance seeds, six hot reset seeds, 16 cases of
+``test_long``, 121 four-slot tests (14 of ``LONG_ONLY`` and 107 of
+``LONG_ONLY_FURTHER``) and 11 tests of the full build. Of the unit tests,
 only ``test_cfg_slots4`` is long. The runs against the reference switch of
 the top-level test modules are long since they left CI. The long set was
 last run whole on commit ``e39bc84``, when it held 144 test cases (93 of
@@ -1506,7 +1547,7 @@ Tests in CI
 The test stage of that run held about 250 minutes of worker time: 16 and 26
 minutes for the two switch builds, 36 for the unit tests, 10 for the
 harness and reference switch runs and 164 for the top-level tests. To bring
-it to about 120, CI runs 94 top-level tests and the ten failover case files
+it to about 120, CI runs 100 top-level tests and the ten failover case files
 on the four-slot build. On the team simulator it also runs ``main_path``,
 ``failover_acceptance_seed1``, ``slot_error_message_ahead_of_posted`` and
 ``failover_reads_moved_twice_up0_returns`` on the full build. The four-slot
@@ -1537,7 +1578,13 @@ failover                       ``failover_reads_outstanding``,
                                ``failover_sweep_reflected``,
                                ``failover_returned_dies_in_copies_up1_first``,
                                ``failover_returned_dies_in_own_held``,
-                               ``failover_returned_dies_in_copies_active_active``
+                               ``failover_returned_dies_in_copies_active_active``,
+                               ``failover_returned_dies_before_sending_same_returns``,
+                               ``failover_returned_dies_before_sending_survivor_dies``,
+                               ``failover_both_split_first_returns``,
+                               ``failover_both_split_survivor_returns``,
+                               ``failover_returned_dies_before_sending_seed1``,
+                               ``failover_returned_dies_before_sending_seed2``
 containment and hot swap       ``containment_link_loss``, ``containment_malformed``,
                                ``containment_poisoned``, ``containment_uncorrectable``,
                                ``containment_software_link_down``,
