@@ -157,8 +157,9 @@ when the TLP closes good, and the lock is released unchanged if it turns out
 bad. Updates in flight are forwarded to the next lookup. A completion with a
 status other than Successful Completion matches on the key alone, because it
 ends the request. A later part of a redirected peer read that the host returns
-on one upstream port ahead of the earlier parts on the other waits at the
-lookup for them, for at most 4,096 cycles. Any other miss, or a byte count that
+on one upstream port ahead of the earlier parts on the other is set aside by
+its ingress, or waits at the lookup once four are set aside, for as long as
+its read is tracked. Any other miss, or a byte count that
 does not match the remaining count, is a stale completion, dropped and logged.
 Parts of one request that arrive on both upstream ports keep the order in
 which the tracker counted them: a lookup on one upstream ingress waits while a

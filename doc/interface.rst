@@ -406,24 +406,26 @@ also when the survivor goes down after it.
 The TLPs that a path received before its DL-down reach their targets as
 usual, unless the dead port's ingress is still busy 256 cycles after its
 egress rolled back. The run then goes on without it, FO_STS bits 15:8 count
-the event, and the TLPs still in that ingress are discarded, among them a
-later part of a redirected peer read that waits because the port has set
-aside four already. A completion discarded
-so is covered by the re-issue of its read, and no completion received on the
+the event, and the TLPs of the dead link still in that ingress are
+discarded, also once the port's link has returned. A completion discarded so
+is covered by the re-issue of its read, and no completion received on the
 dead path leaves for the requester after its read has been re-issued for
 those bytes. Every part of a read that the dead path received and did not
 discard reaches the requester before any part of that read received on the
 survivor, except that a later part set aside follows the earlier parts of
 its read.
 
-A later part of a redirected peer read set aside at the dead port is waited
-for and discarded with that port's TLPs when its read is tracked on the dead
-path. When its read is tracked on the other path, which is up, it is kept.
-It does not hold the run, stays set aside also once the dead port's link
-returns, and goes to the requester once the earlier parts of its read have
-left, as any part set aside. If that path goes DL-down as well before the
-part has left, the part is waited for and discarded by that path's run, like
-a TLP still in that path's ingress, before the read is re-issued.
+Later parts of redirected peer reads at the dead port are kept when their
+reads are tracked on the other path, which is up and owes no copy of them,
+whether they are set aside or wait at the lookup because the port has set
+aside four already. They are not discarded and do not hold the run. They
+stay also once the dead port's link returns, and go to the requester once
+the earlier parts of their reads have left, as any part set aside. A later
+part whose read is tracked on the dead path is waited for and discarded with
+that port's TLPs. If the path on which a kept part's read is tracked goes
+DL-down as well before the part has left, the part is waited for and
+discarded by that path's run, like a TLP still in that path's ingress,
+before the read is re-issued.
 
 A read whose last completion has passed the tracker is not re-issued. A
 completion passes the tracker when its last dword has arrived at the receive
@@ -534,13 +536,15 @@ subordinate range, Successful Completion) that    the requester once the earlier
 went up on UP0 and UP1, the later part returned   have left toward it. Up to four TLPs are set
 first                                             aside per port, and beyond that the port stops
                                                   at the later part as for any wait. A part set
-                                                  aside or waiting is dropped as stale after
-                                                  4,096 cycles, which is also the outcome when the
-                                                  host never returns the earlier part, and once
-                                                  the read is written off or answered meanwhile.
-                                                  A DL-down of the port keeps the parts set aside
-                                                  whose reads are tracked on a path that is up
-                                                  (Upstream failover)
+                                                  aside or waiting is kept, with no time bound,
+                                                  while its read is tracked. It is dropped as
+                                                  stale once the read has been answered or written
+                                                  off, or once a new request with the read's
+                                                  requester ID and tag has been checked at an
+                                                  upstream egress, and it never passes as a part
+                                                  of that request. A DL-down of the port keeps the
+                                                  parts set aside or waiting whose reads are
+                                                  tracked on a path that is up (Upstream failover)
 one received completion that fails its ECRC       dropped, and ECRC Check Failed is reported
 check and matches no outstanding request          with its header, not Unexpected Completion,
                                                   after the precedence of PCI Express Base
