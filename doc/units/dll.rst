@@ -109,7 +109,8 @@ fo_dll_free         in    1       pulse: free the oldest held TLP, in read
 dll_fo_unacked      out   1       TLPs are held, or the port is down with
                                   unacknowledged TLPs
 dll_fo_split        out   1       the port died again while it held TLPs,
-                                  and keeps its last link's TLPs apart
+                                  and keeps TLPs of its last link apart
+                                  (the split range)
 dll_rply_empty      out   1       no TLP is unacknowledged or held
 dll_rx_drained      out   1       the port is down and its receive drain
                                   has ended
@@ -119,9 +120,9 @@ dll_link_down_req   out   1       disable the link: a replayed header was
 
 The read stream carries header dword 0 in dword 0 of the first beat and W
 dwords in every beat but the last. Sequence and LCRC dwords are not stored, so
-none are stripped. A read covers the held range
-described under Held range, on a port that is down or on one that came back
-with held TLPs. A start pulse is kept until the reader is free, and
+none are stripped. A read covers one kept range
+described under Held range and Split port, on a port that is down or on one
+that came back with kept TLPs. A start pulse is kept until the reader is free, and
 ``dll_fo_rd_done`` follows the last beat of the last TLP. A beat stays valid,
 with the same marks and data, until ``fo_dll_rd_ready`` takes it. Beats are
 presented only while a read runs, in whole TLPs, and ``dll_fo_rd_done`` comes
@@ -463,19 +464,61 @@ passed on once the replay has ended. ``dll_fo_rd_done`` pulses once, at the
 end of the whole read. New TLPs taken between the NAK and the end of the
 held TLP being read are dropped by the partner and sent again by the replay.
 
+Split port
+----------
+
 A port that goes down again while it still holds TLPs of an earlier link
 (split, ``dll_fo_split``) keeps the unacknowledged TLPs of its last link
-apart, because they are copies of TLPs older than the held range. Frees that
-arrive before the next read still go to the held range. A read of a split
-port covers only the last link's TLPs, from the acknowledged pointer, and
-frees after its start take them first. Once they are all freed the port is
-no longer split, and the next read covers the held range. A read that starts
-before then covers the last link's TLPs not yet freed. A split port whose
-held range empties holds only its last link's TLPs, which then become its
-held range.
-A split port must not be resumed, because the new link's numbering would
-lose the last link's range. Acknowledged TLPs of the last link are neither
-read nor kept.
+apart, because they are copies of TLPs older than the held range. At the
+freeze they leave ACKD_SEQ and NEXT_TRANSMIT_SEQ for the split range, which
+has registers of its own like the held range: the first sequence number
+still kept, the last one, and a start pointer that follows from the start
+table after each free. The split range lies between the held range and the
+link's own TLPs in sequence numbers and in the buffer, and ``fo_dll_resume``
+renumbers it together with the held range, so ACKs only ever meet the live
+link's TLPs. Acknowledged TLPs of the last link are neither read nor kept.
+
+The kept ranges are read and freed oldest first:
+
+==================  =============================================  ==========================
+range               read by ``fo_dll_rd_start`` when               freed by ``fo_dll_free``
+==================  =============================================  ==========================
+link range          the port is down, split, and its last link     after its read has started
+                    carried copies from the other path
+split range         the port is split                              after its read has started
+held range          the port is not split                          otherwise
+==================  =============================================  ==========================
+
+Frees that arrive before the first read of a split port still go to the
+held range, because they belong to copies of held TLPs that committed
+before the death. Once the split range is freed, ``dll_fo_split`` falls and
+the next read covers the held range. A read that starts before then covers
+the split TLPs not yet freed. A split port whose held range empties holds
+its split range as its held range.
+
+A split port can be resumed like any held port. It trains and comes up with
+both ranges, sends neither on its own, and its own read covers the split
+range first. That read waits until every TLP of the new link has been
+acknowledged, so that the copies of the split range are the only TLPs of
+the link behind that point and follow the range one for one. The copies
+may use the reserve, and a replay takes the reader at a TLP boundary of
+either range, as for a read of the held range.
+
+A port that dies during the own read of its split range is split again. Its
+split range is moved back to the first TLP whose copy the host has not
+acknowledged, counted from where the read started, and the new link's
+copies are dropped, because the originals are still in the buffer. Frees
+that arrive after the death are ignored until the next read. A port that
+dies after its split range has emptied is split with its new link's
+unacknowledged copies as its split range.
+
+A port whose new link carried copies taken from the other path, and which
+dies while still split, keeps those copies in its link range (unfrozen)
+ahead of its split range, because they are older. The link range is read
+and freed first. Such a port must not be resumed until the link range is
+empty (NEXT_TRANSMIT_SEQ minus 1 equal to ACKD_SEQ on ``dll_fo_seq_next``
+and ``dll_fo_seq_acked``), because the resume renumbers only the held and
+split ranges. A bound assertion checks this.
 
 Error events
 ------------
@@ -550,8 +593,20 @@ so the transmitter keeps running. The TLPs behind the entry are lost.
 
 If a port that came back with held TLPs goes down again before they have all
 been read, it keeps its new link's unacknowledged TLPs apart, ahead of the
-held range (a split port, above). TLPs of the new link that were already
+held range (Split port, above). TLPs of the new link that were already
 acknowledged are neither held again nor replayed.
+
+Memory is reclaimed only from the front of the held range. The copies made
+by the own read of a split range therefore need room beyond what the held
+range, the split range and the acknowledged TLPs between them occupy, and
+the copies' own space is reclaimed only once the held range is freed. When
+the copies of the split range exceed the room left at the resume, the own
+read stalls and the port sends nothing more. A death during an own read
+whose copies met a TLP with a lost header moves the split range back too
+far by one TLP for each such TLP, so that as many acknowledged copies are sent
+again. The free room of the buffer stops at zero, so copies taken into the
+reserve that are still unacknowledged when the reserve closes keep new
+TLPs out until they are acknowledged.
 
 As section 3.6.3.1 allows, the ACK timer starts when a TLP has been handed
 to the ingress, so ``ing_dll_ready`` held low delays the ACK by as long.

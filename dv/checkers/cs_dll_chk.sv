@@ -279,6 +279,16 @@ module cs_dll_rply_chk (
     input wire [11:0] rp_nts_q,
     input wire [11:0] rp_ackd_q,
     input wire [11:0] rp_kept,
+    input wire        rp_keep,
+    input wire        rp_empty,
+    input wire        rp_frz_q,
+    input wire [11:0] rp_hold_seq,
+    input wire [11:0] rp_hold_last_q,
+    input wire        rp_split_q,
+    input wire        rp_split_rd_q,
+    input wire        rp_split_own_q,
+    input wire [11:0] rp_split_seq_q,
+    input wire [11:0] rp_split_last_q,
     input wire        rp_replay_busy,
     input wire        rp_out_valid,
     input wire        rp_out_sop,
@@ -299,6 +309,24 @@ module cs_dll_rply_chk (
   a_window_limit :
   assert property (@(posedge clk) disable iff (!rst_n || !$sampled(reset_seen))
       unacked <= 12'd2047 && rp_kept <= 12'd2047);
+
+  // kept ranges in sequence order: held range, split range, link range
+  wire [11:0] held = rp_hold_last_q - rp_hold_seq + 12'd1;
+  wire [11:0] live_from = rp_ackd_q + 12'd1 - rp_hold_seq;
+  wire [11:0] split_from = rp_split_seq_q - rp_hold_seq;
+  wire [11:0] split_to = rp_split_last_q + 12'd1 - rp_hold_seq;
+
+  a_split_between :
+  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(reset_seen)) rp_split_q |->
+      rp_frz_q && held <= split_from && split_from < split_to && split_to <= live_from);
+
+  a_split_frees_with_range :
+  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(reset_seen))
+      (rp_split_rd_q || rp_split_own_q) |-> rp_split_q);
+
+  // another path's copies in the link range would be lost to the renumbering
+  a_resume_link_empty :
+  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(reset_seen)) rp_keep |-> rp_empty);
 
   // A replay never skips an unacknowledged TLP: it starts at or before the
   // oldest unacknowledged TLP and not before the oldest one when it was
