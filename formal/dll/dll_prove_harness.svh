@@ -95,9 +95,9 @@
   always_comb assume (rst_n == started);
 
   // the link control clears or keeps the buffer only while the link is
-  // down, and keeps it only once it is frozen
+  // down, and keeps it only once it is frozen and its link range is empty
   always_comb begin
     assume (tx_active == rp_link_active);
     if (rp_clear || rp_keep) assume (!rp_link_active && !(rp_clear && rp_keep));
-    if (rp_keep) assume (!u_rply.rp_freeze_due);
+    if (rp_keep) assume (!u_rply.rp_freeze_due && rp_empty);
   end

@@ -1,13 +1,15 @@
 [options]
-mode prove
-depth 3
+mode bmc
+depth 16
 
 [engines]
-smtbmc yices
+abc bmc3
 
 [script]
 read_slang -I include -I . --top dll_window_prove cs_ram_1r1w.v cs_secded64_enc.v cs_secded64_dec.v cs_dll_lcrc.v cs_dll_tx.v cs_dll_rply.v dll_window_prove.sv
 prep -flatten -top dll_window_prove
+# RAM reads return any value, which covers every content the RAMs can hold
+cutpoint t:$mem_v2
 
 [files]
 include/cs_params.vh ../../rtl/include/cs_params.vh
