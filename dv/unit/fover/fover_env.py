@@ -208,7 +208,7 @@ class PathModel:
         self.mute = False
 
     def unacked(self):
-        return len(self.frozen) > 0 or len(self.front) > 0 or len(self.extra) > 0 or ((not self.active) and len(self.buffer) > 0)
+        return bool(self.frozen or self.front or self.extra) or ((not self.active) and len(self.buffer) > 0)
 
     def free(self):
         if self.extra and self.extra_read:
