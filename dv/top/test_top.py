@@ -172,32 +172,7 @@ assert not unknown, f"not a top-level test: {sorted(unknown)}"
 
 # tests that fail on the current RTL stay in the suite as expected failures,
 # by name or by (build, name); doc/known_issues.rst gives the reasons
-KNOWN_FAILING = {
-    "failover_returned_dies_in_copies_same_returns":
-        "a split path is never resumed while the other path is down (doc/known_issues.rst, cs_fover)",
-    "failover_returned_dies_in_own_held_same_returns":
-        "a split path is never resumed while the other path is down (doc/known_issues.rst, cs_fover)",
-    "failover_returned_dies_before_sending_same_returns":
-        "a split path is never resumed while the other path is down (doc/known_issues.rst, cs_fover)",
-    "failover_returned_dies_before_sending_survivor_dies":
-        "a split path is never resumed while the other path is down (doc/known_issues.rst, cs_fover)",
-    "failover_both_split_first_returns":
-        "when both paths are split neither is resumed (doc/known_issues.rst, cs_fover)",
-    "failover_both_split_survivor_returns":
-        "when both paths are split neither is resumed (doc/known_issues.rst, cs_fover)",
-    "failover_returned_dies_before_sending_seed1":
-        "a split path is never resumed while the other path is down (doc/known_issues.rst, cs_fover)",
-    "failover_returned_dies_before_sending_seed2":
-        "a split path is never resumed while the other path is down (doc/known_issues.rst, cs_fover)",
-    "failover_returned_dies_before_sending_seed3":
-        "a split path is never resumed while the other path is down (doc/known_issues.rst, cs_fover)",
-    "failover_returned_dies_before_sending_seed4":
-        "a split path is never resumed while the other path is down (doc/known_issues.rst, cs_fover)",
-    "failover_returned_dies_before_sending_seed5":
-        "a split path is never resumed while the other path is down (doc/known_issues.rst, cs_fover)",
-    "failover_returned_dies_before_sending_seed6":
-        "a split path is never resumed while the other path is down (doc/known_issues.rst, cs_fover)",
-}
+KNOWN_FAILING = {}
 
 
 def expand(path):

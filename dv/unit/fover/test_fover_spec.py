@@ -33,14 +33,7 @@ TESTS = [
 
 # tests that fail on the current RTL stay in the suite as expected failures;
 # doc/known_issues.rst gives the reasons
-SPLIT_NEVER_RESUMED = "a split path is never resumed (doc/known_issues.rst, cs_fover)"
-KNOWN_FAILING = {
-    "spec_split_resumed_other_empty": SPLIT_NEVER_RESUMED,
-    "spec_split_held_after_other": SPLIT_NEVER_RESUMED,
-    "spec_split_other_returns_dies": SPLIT_NEVER_RESUMED,
-    "spec_both_split": SPLIT_NEVER_RESUMED,
-    "spec_split_resumed_dies_in_last_link": SPLIT_NEVER_RESUMED,
-}
+KNOWN_FAILING = {}
 
 
 def marked(name):
