@@ -277,24 +277,26 @@ Weaknesses
    * - unit
      - weakness
    * - cs_fover
-     - A path that came back while both were down and died again before its
-       own transfer ended, keeping copies from its new link (split), is never
-       resumed, so it stays down, link up, until the other path returns
-       (``failover_returned_dies_in_copies_same_returns``,
-       ``failover_returned_dies_in_own_held_same_returns`` and the
-       ``failover_returned_dies_before_sending`` tests show it and fail,
-       and are in ``KNOWN_FAILING``). This includes a path that goes down
-       before its host has received any TLP on the new link. When
-       the other path returns, takes the split path's copies and dies with
-       some of them on its new link while it still holds TLPs of its own,
-       both paths are split and neither is resumed, so upstream traffic stays
-       held (``failover_both_split_first_returns`` and
-       ``failover_both_split_survivor_returns`` show it and fail). A
+     - A path whose last link holds unacknowledged copies of the other
+       path's held TLPs ahead of its own last link's range (it died while it
+       took the other path's older TLPs) is not resumed until the other path
+       has taken those copies. If only its own link returns, it stays down,
+       link up, until the other path returns. If that path is then resumed,
+       is itself split behind such copies and dies while it takes them, both
+       paths hold such copies and neither is resumed, so upstream traffic
+       stays held. This needs four DL-downs in a row, each during a transfer
+       (found by reasoning; the unit test ``split_path_dies_behind_other_range``
+       covers the first three, no test the fourth). The engine sees those
+       copies from ``dll_fo_seq_next`` and ``dll_fo_seq_acked`` of the down
+       port, so it relies on the data link layer keeping them between
+       ACKD_SEQ and NEXT_TRANSMIT_SEQ. A
        path that came back as the source of the last transfer takes the other
        path's transfer while its own held TLPs sit ahead of the copies in its
        replay buffer, and acknowledged copies are not reused until those are
-       freed, so a transfer larger than the room left stalls (found by
-       reasoning, not seen in a test). A TLP of a dead port that is still in its receive
+       freed, so a transfer larger than the room left stalls. The own read of a
+       resumed split path's last link's range stalls in the same way when its
+       copies need more room than is left (cs_dll, below). Both were found by
+       reasoning and not seen in a test. A TLP of a dead port that is still in its receive
        side when the run gives up is dropped only when it finishes in the
        ingress, and the run waits at most ``DISCARD_WAIT`` (15) cycles for
        the ingress. During a run from a
@@ -329,12 +331,28 @@ Weaknesses
        in its cycle, so the MAC must raise ``rx_err`` while the cut TLP is on
        the stream. Its verilated code is still about a third of the switch's,
        29% of an x16 layer being the 17 SECDED decoders, whose generate blocks
-       Verilator copies per instance. The ``dll_window`` proof leaves out split
-       ports: with them its induction fails, and a bounded run fails at cycle 9
-       on a split port whose link is up and which takes an ACK and a free of
-       its last link's range in one cycle, so ACKD_SEQ passes
-       NEXT_TRANSMIT_SEQ. The link control never brings a split port's link up,
-       but no proof shows that.
+       Verilator copies per instance. The ``dll_window`` proof
+       covers split ports only as a bounded proof of 16 cycles (also run to
+       24 cycles once). Its induction, which proved it with split ports left
+       out, gave no answer within 20 minutes with them, nor did a property
+       directed run within 25 minutes. The buffer's memory is reclaimed only
+       from the front of the held range, so the own read of a resumed split
+       port's last link's range needs room for all its copies beyond the
+       held range, the split range and the acknowledged TLPs between them.
+       If they need more than the room left at the resume, the read stalls
+       and the port sends nothing more. Copies taken into the reserve and
+       still unacknowledged when it closes keep new TLPs out until they are
+       acknowledged, and a DL-down in that window can leave a held range
+       larger than the buffer less the reserve, whose next own read may then
+       stall in the same way. A live split port starts its own read of the
+       split range only once every TLP of its new link is acknowledged. A
+       DL-down during that read that met a TLP with a lost header rolls the
+       split range back one entry too far for each such TLP, so that many
+       acknowledged copies are sent again. An uncorrectable start-table
+       entry met in the split range drops the rest of that range. A split
+       port that died holding the other path's unacknowledged copies is not
+       resumed until the other path has taken them (cs_fover, above). These
+       were found by reasoning or in unit tests, not in a top-level test.
    * - cs_egr
      - A request chosen from a visible head is charged the OR of its class's
        visible head sizes for one cycle (heads of 16 and 15 credits are charged
@@ -364,19 +382,34 @@ Weaknesses
        by a hot reset keeps its place until its tag is used again. Parts of a read
        looked up through the slots' shared port are not held in order against
        parts on UP0 and UP1, which can meet only if the ACS redirect settings
-       change while a peer read is outstanding. An upstream ingress parks at
-       most four later parts of redirected peer reads. A fifth one stops the
-       ingress until a slot frees or its own 4,096-cycle bound (10.24 us)
-       ends, and an earlier part behind it on the same port passes it only
-       once it has been parked, so a read whose earlier part waits behind a
-       full park completes only if a slot frees before the bound. A later
-       part waiting at a full park of an upstream port that goes DL-down, or
-       answered park and not yet parked, is discarded with the port's other
-       TLPs when the failover run stops waiting for the ingress. When its
-       read is tracked on the surviving path, nothing re-issues the read, and
-       it ends by the requester's Completion Timeout. A later part that is still parked or waiting when its requester gives the read
-       up and uses the tag again meets the new request's entry and can pass
-       as a part of it. In the same way a late part of the first copy of a
+       change while a peer read is outstanding. An upstream ingress sets aside at
+       most four later parts of redirected peer reads, and a fifth one stops
+       the ingress for as long as its read is tracked. Two cases can then
+       hold an upstream ingress until a read is written off, a requester
+       uses a waiting part's requester ID and tag again (after its
+       Completion Timeout), a hot reset or a DL-down (found by reasoning, no
+       test). In the first, the earlier parts of four reads set aside at a
+       port and of the fifth come back on the same port behind the fifth,
+       which the host does when the port on which they went up has gone
+       DL-down. In the second, UP0 and UP1 each stop at a fifth part whose
+       earlier part sits behind the other port's fifth, which needs at least
+       five such reads in each direction and a host that returns the
+       completions of a link out of the order in which it received them. A
+       completion queued at an upstream ingress and not yet answered by the
+       tracker when its key is checked again at an upstream egress is not
+       given up, and can pass as a part of the new request if its byte count
+       matches. Only keys checked at UP0 and UP1 give parts up, so a
+       requester that uses the tag again for a request to a slot leaves the
+       older read's parts kept. A retry in flight that hits when its key is
+       checked again is dropped with a stale event, but the tracker's
+       own count (``ort_stale_count``) takes it as a hit. A kept waiting part at a dead port keeps
+       that ingress busy, so its run still gives up on it after 256 cycles
+       (FO_STS bits 15:8 count once), and the ingress stays busy, holding the
+       credit manager's link-down loan, while the part waits. Whether a
+       dead-link part behind a kept part belongs to a re-issued read is known
+       from the tracker's copy count, which ends 20,000 to 30,000 cycles after
+       the last copy was sent, so such a part held that long behind a kept
+       part could leave after its read's re-issue. In the same way a late part of the first copy of a
        re-issued peer read waits like a later part of the re-issue's answer,
        and can pass in its place. A request held by its key check keeps its
        own entry marked as checked until its egress rolls it back, so the

@@ -452,39 +452,45 @@ egr_ort_free_idx    10     the entry
 
 Ingress side, one port per ingress of UP0, UP1 and the slots.
 
-=================  =====  =====================================================
-signal             width  meaning
-=================  =====  =====================================================
-ing_ort_lk_valid   1      look up a completion header
-ing_ort_lk_hdr     96     the completion's three header dwords
-ing_ort_lk_tbl     4      0 for the upstream table, 1 + k for slot k's table
-ing_ort_lk_upalso  1      also look up the upstream table (slot completion
-                          routed to another slot)
-ing_ort_lk_retry   1      the lookup is the retry of a parked TLP (UP0 and UP1)
-ing_ort_lk_final   1      that TLP has been parked for ``CS_ORT_XWAIT`` cycles
-ing_ort_park_room  1      registered: a park slot is free for a park answer
-                          (UP0 and UP1)
-ort_ing_lk_done    1      answer, ``CS_ORT_LK_LAT`` (2) cycles after ``valid``
-ort_ing_lk_hit     1      a matching entry was found and is now held
-ort_ing_lk_wait    1      the entry is held or the port was busy: ask again
-ort_ing_lk_park    1      a later part of a redirected peer read: park the TLP
-                          (UP0 and UP1)
-ort_ing_lk_path    1      path of the entry the lookup met, kept with a parked
-                          TLP (0 for UP0)
-ort_ing_lk_tbl     4      table of the match
-ort_ing_lk_idx     10     entry of the match
-ort_ing_lk_last    1      the completion finishes the request
-ing_ort_cl_valid   1      the completion has closed
-ing_ort_cl_tbl     4      table
-ing_ort_cl_idx     10     entry
-ing_ort_cl_good    1      apply the update (else release the hold unchanged),
-                          ignored for a voided hold
-ort_ing_cl_void    1      the oldest open hit of this ingress was voided by an
-                          earlier bad close: drop its completion as stale and
-                          close it without good
-ing_ort_ln_valid   1      a link is presented to the queues, taken or not
-                          (upstream ingresses only)
-=================  =====  =====================================================
+===================  =====  =====================================================
+signal               width  meaning
+===================  =====  =====================================================
+ing_ort_lk_valid     1      look up a completion header
+ing_ort_lk_hdr       96     the completion's three header dwords
+ing_ort_lk_tbl       4      0 for the upstream table, 1 + k for slot k's table
+ing_ort_lk_upalso    1      also look up the upstream table (slot completion
+                            routed to another slot)
+ing_ort_lk_retry     1      the lookup is the retry of a parked TLP (UP0 and UP1)
+ing_ort_lk_final     1      give the TLP up: its key was checked again at an
+                            upstream egress, so the answer is stale (UP0 and UP1)
+ing_ort_park_room    1      registered: a park slot is free for a park answer
+                            (UP0 and UP1)
+ort_ing_lk_done      1      answer, ``CS_ORT_LK_LAT`` (2) cycles after ``valid``
+ort_ing_lk_hit       1      a matching entry was found and is now held
+ort_ing_lk_wait      1      the entry is held or the port was busy: ask again
+ort_ing_lk_park      1      a later part of a redirected peer read: park the TLP,
+                            or with ``wait`` wait for a park slot (UP0 and UP1)
+ort_ing_lk_path      1      path of the entry the lookup met, kept with a parked
+                            TLP (0 for UP0)
+ort_ing_lk_moved     1      the entry the lookup met owes copies (re-issued or
+                            written off), given with ``ort_ing_lk_path``
+ort_ing_lk_tbl       4      table of the match
+ort_ing_lk_idx       10     entry of the match
+ort_ing_lk_last      1      the completion finishes the request
+ort_ing_reuse_valid  1      a key was checked at this upstream egress (a new
+                            request or a poll), one per upstream port
+ort_ing_reuse_key    52     that key: the parts it meets are given up
+ing_ort_cl_valid     1      the completion has closed
+ing_ort_cl_tbl       4      table
+ing_ort_cl_idx       10     entry
+ing_ort_cl_good      1      apply the update (else release the hold unchanged),
+                            ignored for a voided hold
+ort_ing_cl_void      1      the oldest open hit of this ingress was voided by an
+                            earlier bad close: drop its completion as stale and
+                            close it without good
+ing_ort_ln_valid     1      a link is presented to the queues, taken or not
+                            (upstream ingresses only)
+===================  =====  =====================================================
 
 A lookup that neither hits, waits nor parks marks the completion stale. Answers of one
 ingress come in order, and every hit closes once, in the order of the hits.
@@ -789,10 +795,11 @@ fo_ing_discard       1      drop every TLP that finishes in the ingress, except
 fo_ing_park_discard  2      ``fo_ing_discard`` of UP0 and UP1, at both
                             upstream ingresses: drop the parked TLPs that
                             ``ing_fo_park_path`` holds for that path
-ing_fo_park_path     2      the upstream ingress holds parked TLPs for the run
-                            of UP0 (bit 0) or UP1 (bit 1): those of its own
-                            path, and those of the other path once its link
-                            went down
+ing_fo_park_path     2      the upstream ingress holds parked or kept TLPs for
+                            the run of UP0 (bit 0) or UP1 (bit 1): those of its
+                            own path, those of the other path once its link
+                            went down, and the entries of a dead link kept
+                            because their reads are tracked on the other path
 ===================  =====  ===================================================
 
 cs_fover raises it for a dead upstream port when the run stops waiting for
@@ -800,7 +807,13 @@ that port's receive side and ingress (``DRAIN_WAIT``), and lowers it when the
 port is in DL_Active again. A dropped completion closes its tracker entry as
 bad, so the entry keeps its remaining byte count for the walk. Both upstream
 ingresses drop the parked TLPs that they hold for that port's path as well,
-and a retry of such a TLP that hits meanwhile closes bad.
+and a retry of such a TLP that hits meanwhile closes bad. Every TLP in the
+dead port's queue while ``fo_ing_discard`` is high is marked as of the dead
+link, and the mark outlasts the link's return. A marked TLP is kept when its
+tracker answer places its read on the other path, which is not discarded,
+with no copy owed (``ort_ing_lk_moved`` low), and the answer is a wait for a
+park slot, a park or a hit. Every other marked TLP is dropped, and TLPs of
+the returned link pass.
 
 Write-off (cs_fover to cs_cont)
 -------------------------------
