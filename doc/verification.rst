@@ -183,12 +183,12 @@ them waits at the lookup, and the completions behind it on that port are
 looked up only after it has passed or has been set aside in a slot that came
 free. A waiting part passes once parts received on the other upstream port,
 or behind it on its own, have brought the entry's count down to its Byte
-Count, and leaves after them. It is stale once its read is written off, once
-the entry is answered or quarantined, or once it has waited 4,096 cycles,
-counted from its first wait at the lookup or from its setting aside. Within
-256 cycles of the bound it may pass or be dropped, and a completion from
-behind it that leaves there shows that it was dropped. A drain timeout of a
-dead upstream port discards the parts that wait in its ingress.
+Count, and leaves after them. There is no time bound. It is stale once its
+read is written off, once the entry is answered or quarantined, or once a new
+request with its requester ID and tag replaces the entry. A drain timeout of
+a dead upstream port keeps the parts set aside or waiting there whose reads
+are tracked on the live path, and drops the other TLPs that its dead link
+delivered, also those behind a kept waiting part.
 The trace event ``completion_timeout`` records a read that its requester ended
 with its own Completion Timeout, which is then owed nothing.
 
@@ -1982,9 +1982,9 @@ proof            property                          size                 kind    
                  occupied and by one event; a hit
                  names a keyed entry with the
                  completion's key
-``dll_window``   at most 2047 TLPs are             ``cs_dll_tx`` and    k-induction of       162 s
-                 unacknowledged, so                ``cs_dll_rply``,     depth 3, split
-                 NEXT_TRANSMIT_SEQ stays within    ``W=4``, 64-dword    ports left out
+``dll_window``   at most 2047 TLPs are             ``cs_dll_tx`` and    bounded, depth 16,   102 s
+                 unacknowledged, so                ``cs_dll_rply``,     split ports
+                 NEXT_TRANSMIT_SEQ stays within    ``W=4``, 64-dword    included
                  2048 of ACKD_SEQ, held TLPs       buffer
                  included
 ``dll_replay``   a replay never skips an           ``cs_dll_tx`` and    bounded, depth 14    135 s
@@ -2026,8 +2026,9 @@ whole set should take about 2.5 minutes. The times of mutants 119, 121 and
 last merge of the main branch took 2 minutes 47 seconds of wall time and
 3 minutes 2 seconds of processor time. The simulator runs of ``make
 formal-sim`` take about a minute more.
-``dll_window`` leaves out split ports (a port that died again during its own
-transfer), as described below.
+``dll_window`` is bounded, because its induction with split ports (a port
+that died again during its own transfer) gives no answer, as described
+below.
 
 The assumptions of each harness:
 
@@ -2161,16 +2162,16 @@ testbench             stimulus
 unacknowledged. It failed ``a_window_limit`` after about 2,460 cycles while
 the transmitter did not count the TLP numbered as it left the input stage in
 the cycle that a new one was taken, which let two one-beat TLPs in at 2,046
-unacknowledged. The ``dll_window`` proof no longer finds that case, but its
-induction fails on the split path of the replay buffer. The harness lets a
-frozen port's link come up without a resume and lets a split port be resumed,
-which the link control never does. A bounded run of the same harness to 16
-cycles then fails at cycle 9: a split port with its link up takes an ACK and a
-free of its last link's range in one cycle, and ACKD_SEQ passes
-NEXT_TRANSMIT_SEQ. Stating that a split port's link stays down did not
-close the induction, so the harness now leaves split ports out by an
-assumption, and the induction passes (162 s on the shared machine). The split
-path is listed in doc/known_issues.rst.
+unacknowledged. The ``dll_window`` proof no longer finds that case. A split
+port now keeps its last link's range in registers of its own, so a free of
+that range no longer moves ACKD_SEQ, and the harness lets a split port be
+resumed. With split ports in, the k-induction of depth 3 and of depth 1 gave
+no answer within 10 to 20 minutes with each of the three solvers, and a
+property directed run none within 25 minutes, so the proof is bounded at 16
+cycles (102 s). A cover run reaches a DL-down during a resumed split port's
+own read of that range at cycle 8. The same proof bounded at 24 cycles passed
+once in about 19 minutes, outside ``make formal``. doc/known_issues.rst lists
+the missing induction.
 
 Mutant equivalence
 ~~~~~~~~~~~~~~~~~~
