@@ -907,12 +907,13 @@ TLP begins, and the TLPs that the switch sends on that link until then are
 lost with it, so that its host receives none. A fixed delay after DL_Active
 is not used, because the first TLP leaves at a different cycle on each build
 and seed. On the four-slot build it began 26 to 31 cycles after the host's
-DL_Active. A DL-down 23 cycles after DL_Active left the returned path
-unresumed on one seed of six there, and in neither full-build test on the
+DL_Active, so a DL-down 23 cycles after DL_Active left the returned path
+split on only one seed of six there, and in neither full-build test on the
 default seed.
 
 The first two also run on the full build in the long regression. CI runs
 seeds 1 and 2 of the seeded test, and the long regression seeds 3 to 6.
+These tests pass, and none of them is an expected failure.
 
 ``top_tests`` holds the earlier tests, including the failover, containment and
 performance tests:
@@ -997,8 +998,9 @@ test                                               drives and checks
 
 Completions dropped, tracker keys and failover order (``top_completion_drops``,
 ``top_tracker_keys``, ``top_tracker_keys_reflected``, ``top_split_reflected``,
-``top_failover_tracker``). The host's side of these tests is written by hand,
-so the completions' sizes and timing are exact:
+``top_split_parked``, ``top_split_kept``, ``top_failover_tracker``). The
+host's side of these tests is written by hand, so the completions' sizes and
+timing are exact:
 
 ==============================================  ========================================================
 test                                            drives and checks
@@ -1059,14 +1061,15 @@ test                                            drives and checks
                                                 second waits for the first with the third behind
                                                 it, and all three reach slot 0 in address order
 ``reflected_split_earlier_part_lost``           the host never returns the first part, and the
-                                                second waits on UP1 with a host write to slot 1
-                                                behind it; STALE_CNT, read every few cycles around
-                                                the bound, counts the part no later than 4,396
-                                                cycles after it arrived and in no read started
-                                                before 4,064; the write passes a part that is set
-                                                aside within 200 cycles, and otherwise leaves 4,096
-                                                to 4,396 cycles after the part arrived; slot 0's
-                                                read stays outstanding until its Completion Timeout
+                                                second is set aside on UP1 with a host write to slot
+                                                1 behind it; the write reaches slot 1 within 200
+                                                cycles of the part's arrival, and for 10,000 cycles
+                                                the part reaches neither slot 0 nor STALE_CNT; slot
+                                                0's Completion Timeout ends the read, slot 0 reads
+                                                again with the same tag, and slot 3 answers in two
+                                                parts of other data, which come straight back down
+                                                UP1; slot 0 receives the new parts alone, in address
+                                                order, and STALE_CNT counts the old part once
 ``reflected_split_across_failover``             active/active with slot 0 on UP1 and slot 3 on UP0;
                                                 the host keeps the first part, UP0 goes down, and
                                                 the second part comes back on UP1 followed by the
@@ -1074,15 +1077,15 @@ test                                            drives and checks
                                                 the first passes it, and both reach slot 0 in
                                                 address order within 2,048 cycles of the second
                                                 part's arrival, with STALE_CNT unchanged
-``reflected_split_wait_ended_by_failover``      the second part waits on UP1 with a write behind it
-                                                as in the lost part case, and UP0's DL-down makes
-                                                the walk re-issue the read, which leaves the part
-                                                waiting; the host turns the re-issue down on UP1
-                                                behind the part, and the answer to the re-issue
-                                                alone completes slot 0's read, after which the part
-                                                is stale; the write and the re-issue pass a part
-                                                that is set aside at once, and otherwise leave
-                                                4,096 to 4,396 cycles after the part arrived
+``reflected_split_wait_ended_by_failover``      the second part is set aside on UP1 with a write
+                                                behind it as in the lost part case, and the write
+                                                passes it; UP0's DL-down makes the walk re-issue the
+                                                read on UP1, which leaves the part set aside; the
+                                                host turns the re-issue down UP1 behind the part,
+                                                and it reaches slot 3 within 2,048 cycles of the
+                                                part's arrival; the answer to the re-issue alone
+                                                completes slot 0's read, after which the part is
+                                                stale and STALE_CNT counts it once
 ``reflected_split_part_after_reissue``          the host keeps both parts of the read, the second from
                                                 UP1 after a MOVE; UP0 goes down and the walk re-issues
                                                 the read on UP1; the old second part comes back on
@@ -1122,11 +1125,52 @@ test                                            drives and checks
                                                 the waiting parts cause, the walk re-issues the read
                                                 on UP0 for 192 bytes, and slot 3's one-part answer
                                                 alone completes it; STALE_CNT does not move
-``reflected_split_park_dl_down_live_read``      active/standby on UP0; the second part waits on UP1
-                                                after a MOVE, and UP1 goes down while slot 0's read
-                                                is on the live path UP0; the host turns the first
-                                                part down on UP0 600 cycles later, and slot 0
-                                                receives its 128 bytes once, in address order
+``reflected_split_park_dl_down_live_read``      active/standby on UP0; the second part is set aside
+                                                on UP1 after a MOVE, and UP1 goes down while slot 0's
+                                                read is on the live path UP0, so the part is kept;
+                                                the host turns the first part down on UP0 600 cycles
+                                                later, and slot 0 receives both parts in address
+                                                order, with no re-issue
+``reflected_split_slow_return``                 active/standby on UP0 with the redirect settings
+                                                above; with UP0 down, slot 3 (function 0) reads 128
+                                                bytes at offset B000h of slot 5's window with tag 38,
+                                                and slot 5 sends the first part up on UP1, which the
+                                                host keeps; after UP0's return and the failback slot
+                                                5 sends the second part up on UP0, which comes
+                                                straight back down; the host turns the first part
+                                                down on UP1 6,879 cycles later, and slot 3 receives
+                                                both parts in address order with STALE_CNT
+                                                unchanged; on the four-slot build slot 1 stands in
+                                                for slot 5
+``reflected_split_slow_return_seeded``          the same with the first part returned 4,500 to 9,000
+                                                cycles after the second, drawn from the seed
+``reflected_split_dead_port``                   the same setting; with UP0 down, slot 1 (function 0)
+                                                sends six reads of 128 bytes, 1 KiB apart from the
+                                                start of slot 0's window, with tags 156, 65, 73, 47,
+                                                137 and 16; the host keeps the six first parts from
+                                                UP1, and after the failback the six second parts
+                                                come straight back down UP0, where four are set
+                                                aside and two wait behind the full park; UP0 goes
+                                                DL-down 120 cycles later, and the host turns the
+                                                first parts down on UP1 3,041 cycles after that; no
+                                                read is re-issued, every read reaches slot 1 whole
+                                                and in address order, and STALE_CNT does not move
+``reflected_split_park_full_long_wait``         the six-part read of ``reflected_split_park_full``
+                                                with one host write to slot 1 behind the five later
+                                                parts; four are set aside and the fifth waits at
+                                                UP1's lookup with the write behind it; for 10,000
+                                                cycles nothing reaches slot 0 or slot 1 and
+                                                STALE_CNT does not move; once the host turns the
+                                                first part down on UP0, all six parts reach slot 0
+                                                in address order and the write leaves
+``reflected_split_kept_wait_discards_behind``   the same parts and write; UP1 goes DL-down, and the
+                                                five later parts are kept, because the read is
+                                                tracked on UP0, while the write that the dead link
+                                                delivered is discarded and never reaches slot 1; UP1
+                                                returns and the host sends another write to slot 1
+                                                on it; once the host turns the first part down on
+                                                UP0, all six parts reach slot 0 in address order and
+                                                the new write reaches slot 1
 ``failover_late_answers_beside_reissues``       60 reads of the slots outstanding on UP0 at DL-down;
                                                 the host answers them on UP1 and answers each re-issue
                                                 one to eight cycles after it arrives; one completion
@@ -1138,6 +1182,10 @@ test                                            drives and checks
                                                 DL-down after 6 or 10 parts and the rest come on UP1;
                                                 every part's Byte Count is the remaining count
 ==============================================  ========================================================
+
+``reflected_split_slow_return`` and ``reflected_split_dead_port`` also run on
+the full build in the long regression, which repeats
+``reflected_split_slow_return_seeded`` on seeds 1 to 4.
 
 Requests of a slot that the switch answers and a slot's error messages
 (``top_contain_requester``, ``top_slot_errors``, ``top_slot_error_order``):
@@ -1296,14 +1344,13 @@ checks FO_STS while both paths are down and once the returned path carries
 new traffic alone, and that every request tracked on a dead path at that
 point is re-issued (reads) or written off once (the rest).
 
-The first 16 tests pass. The five tests of split paths fail, because a split
-path is never resumed, and are expected failures listed in
-doc/known_issues.rst. The whole file takes 67 s on two workers with
-Verilator and 69 s with the team simulator. Where the
-drains end promptly the first replayed TLP reached the MAC 31 to 36 cycles
-after DL-down. It took 238 and 272 cycles in the back-pressure and stuck
-ingress tests and 337 cycles in the second failover of a random episode, all
-within the 512-cycle bound. No mutant of the engine was run against this bench.
+All 21 tests pass. ``test_fover_spec.py`` has its own ``KNOWN_FAILING``
+for tests that fail on the current RTL, and it is empty. The whole file
+takes 67 s on two workers with Verilator and 69 s with the team simulator.
+Where the drains end promptly the first replayed TLP reached the MAC 31 to
+36 cycles after DL-down. It took 238 and 272 cycles in the back-pressure and
+stuck ingress tests and 337 cycles in the second failover of a random
+episode, all within the 512-cycle bound. No mutant of the engine was run against this bench.
 
 The bench drives no non-posted write (kind 1), no damaged tracker row and no
 damaged held TLP. It checks FO_STS DEAD only in the tests of split paths and
@@ -1507,11 +1554,11 @@ three sets of ``dv/top/test_top.py`` and report as skipped in CI:
 and ``LONG_ONLY_FULL`` (the tests of the full build that CI leaves out). The unit test
 ``test_cfg_slots4``, which repeats four cases of ``test_cfg`` on a periphery
 of four slots, is also left to the long regression. ``make test-long`` adds
-``test_long``: the long tests, and ``mixed_dma`` and ``failover_under_dma``
-again, on four seeds each. It also runs the failover
-acceptance on seeds 7 to 30 (``test_acceptance_seed``), and ``CS_SEED``, one
-seed or a comma list, runs it on the seeds given. Hot reset seeds 3 to 8
-(``test_hot_reset_seed``) are added in the same way.
+``test_long``: the long tests, and ``mixed_dma``, ``failover_under_dma`` and
+``reflected_split_slow_return_seeded`` again, on four seeds each. It also
+runs the failover acceptance on seeds 7 to 30 (``test_acceptance_seed``),
+and ``CS_SEED``, one seed or a comma list, runs it on the seeds given. Hot
+reset seeds 3 to 8 (``test_hot_reset_seed``) are added in the same way.
 
 The cases that ``make test-long`` runs beyond CI are found by collecting
 ``dv/top/test_top.py`` with and without ``CS_LONG=1`` and taking those that
@@ -1669,7 +1716,12 @@ switching and performance      ``main_path``, ``idle_latency``, ``upstream_busy`
                                ``reflected_split_reissue_across_failback``,
                                ``reflected_split_park_full``,
                                ``reflected_split_park_passing``,
-                               ``reflected_split_park_dl_down_live_read``
+                               ``reflected_split_park_dl_down_live_read``,
+                               ``reflected_split_slow_return``,
+                               ``reflected_split_slow_return_seeded``,
+                               ``reflected_split_dead_port``,
+                               ``reflected_split_park_full_long_wait``,
+                               ``reflected_split_kept_wait_discards_behind``
 credits and ordering           ``ordering_backpressure``, ``credits_zero_then_bursts``,
                                ``one_posted_credit``, ``credit_allowance``
 configuration, resets, INTx    ``config_register_map``, ``core_reset_mid_traffic``,
@@ -1765,7 +1817,7 @@ upstream INTx wires at the ports of ``cs_switch``.
 Top-level tests that fail on the current RTL are marked as expected failures
 in ``dv/top/test_top.py`` (``KNOWN_FAILING``), so that they run in every
 ``make test`` without failing it. Each is listed in the known issues with its
-reason.
+reason. No top-level test is marked at present.
 
 Cover points
 ------------
@@ -2106,13 +2158,15 @@ The assumptions of each harness:
   the replay start), so the proof is bounded at fourteen cycles, which hold
   the first two TLPs of a replay.
 - ``dll_window``: the link control clears or keeps the replay buffer only
-  while the link is down, keeps it only once it is frozen, and gives the
-  transmitter and the replay buffer the same DL_Active. The egress, the
-  partner's ACKs and NAKs, the failover reads and frees and the transmitter's
-  ready are free. The harness also asserts that the held range ends before
-  the oldest unacknowledged TLP of the link and counts the TLP taken from the
-  egress and not yet numbered. The replay buffer is assumed never to be
-  split, so the proof says nothing about split ports.
+  while the link is down, keeps it only once it is frozen and the link's
+  range is empty, and gives the transmitter and the replay buffer the same
+  DL_Active. The egress, the partner's ACKs and NAKs, the failover reads and
+  frees and the transmitter's ready are free. The harness also asserts that
+  the held range ends before the oldest unacknowledged TLP of the link and
+  counts the TLP taken from the egress and not yet numbered. Split ports are included: a split
+  port's last link's range must lie between its held range and the link's
+  unacknowledged TLPs, and reads of that range, the port's own read among
+  them, occur only while the port is split.
 
 Each property is also a concurrent assertion in the unit's bound checker
 (``a_hdr_bound`` and ``a_data_bound`` in ``cs_credit_link_chk``,
