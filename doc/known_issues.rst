@@ -167,29 +167,8 @@ the team simulator, which the margin on two cores covers.
 Failing tests
 -------------
 
-Twelve top-level tests fail on the current RTL and are in ``KNOWN_FAILING``:
-``failover_returned_dies_in_copies_same_returns``,
-``failover_returned_dies_in_own_held_same_returns`` and the ten tests of
-``top_failover_split_paths``. In each, a path that came back while both paths
-were down goes down again before its own transfer has ended, either while it
-sends held TLPs or before its host has received any TLP on the new link, and
-then returns while the other path is still down. It never reaches DL_Active,
-because a split path is never resumed (cs_fover, below), and upstream traffic
-stays held until the other path returns. In
-``failover_both_split_first_returns`` and
-``failover_both_split_survivor_returns`` both paths are split, and neither
-reaches DL_Active within 20,000 cycles even once both links are up. In
-``failover_returned_dies_before_sending_survivor_dies`` the rounds in which
-UP1 goes down 2 and 12 cycles after DL_Active fail. In the rounds of 23 and
-40 cycles UP0 is resumed.
-
-Five tests of the failover engine's testbench from the specification fail for
-the same reason and are in ``KNOWN_FAILING`` of
-``dv/unit/fover/test_fover_spec.py``: ``spec_split_resumed_other_empty``,
-``spec_split_held_after_other``, ``spec_split_other_returns_dies``,
-``spec_both_split`` and ``spec_split_resumed_dies_in_last_link``. In each,
-the split path's link is up while the other path stays down, and the path
-is still held, split and not resumed 4,000 cycles later (3,000 in the last).
+No test fails on the current RTL. ``KNOWN_FAILING`` is empty in
+``dv/top/test_top.py`` and in ``dv/unit/fover/test_fover_spec.py``.
 
 Registered boundaries
 ---------------------
