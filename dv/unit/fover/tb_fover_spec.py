@@ -522,24 +522,18 @@ async def all_back(env):
     finish(env, None)
 
 
-@cocotb.test()
-async def spec_split_resumed_other_empty(dut):
-    env = Env(dut, SEED)
-    await both_down_up1_empty(env)
-    await returns_and_dies(env, 0, copies=4)
-    if not env.links[0].split:
-        fail_now(env, "setup: UP0 should be split")
-    check_down_status(env, dead=1)
-    tracked = tracked_on(env, 0)
+async def up0_returns_alone(env, tracked):
+    """UP0's link returns while UP1 stays down: UP0 must carry everything
+    owed, answer every tracked request, and both paths then come back."""
     env.links[0].mac_up = True
     await recovers_alone(env, 0)
     check_answered(env, tracked)
     await all_back(env)
 
 
-@cocotb.test()
-async def spec_split_held_after_other(dut):
-    env = Env(dut, SEED + 3)
+async def both_down_after_copies(env, copies):
+    """No ACKs from either host; UP0 goes down, and UP1 goes down once the
+    given number of UP0's copies have committed on it."""
     env.standby_holds = True
     await env.start()
     await both_up(env)
@@ -549,8 +543,25 @@ async def spec_split_held_after_other(dut):
         link.ack_enabled = False
     await env.cycles(150)
     env.links[0].mac_up = False
-    await expect(env, lambda: copies_since(env, 1, 0) >= 10, 2000, "ten copies committed on UP1")
+    await expect(env, lambda: copies_since(env, 1, 0) >= copies, 2000, f"{copies} copies committed on UP1")
     env.links[1].mac_up = False
+
+
+@cocotb.test()
+async def spec_split_resumed_other_empty(dut):
+    env = Env(dut, SEED)
+    await both_down_up1_empty(env)
+    await returns_and_dies(env, 0, copies=4)
+    if not env.links[0].split:
+        fail_now(env, "setup: UP0 should be split")
+    check_down_status(env, dead=1)
+    await up0_returns_alone(env, tracked_on(env, 0))
+
+
+@cocotb.test()
+async def spec_split_held_after_other(dut):
+    env = Env(dut, SEED + 3)
+    await both_down_after_copies(env, 10)
     await env.cycles(200)
     other_held = {item.number for item in env.links[1].kept()}
     await returns_and_dies(env, 0, copies=3)
@@ -559,11 +570,7 @@ async def spec_split_held_after_other(dut):
             item.number not in other_held for item in last_link):
         fail_now(env, "setup: UP0 should be split with copies of UP1's held TLPs only, UP1 still holding TLPs")
     check_down_status(env, dead=3)
-    tracked = tracked_on(env, 0) + tracked_on(env, 1)
-    env.links[0].mac_up = True
-    await recovers_alone(env, 0)
-    check_answered(env, tracked)
-    await all_back(env)
+    await up0_returns_alone(env, tracked_on(env, 0) + tracked_on(env, 1))
 
 
 @cocotb.test()
@@ -587,27 +594,13 @@ async def spec_split_other_returns_dies(dut):
     if not env.links[1].kept():
         fail_now(env, "setup: UP1 should hold the copies it took")
     env.dut._log.info(f"both down: {link_states(env)}")
-    tracked = tracked_on(env, 0) + tracked_on(env, 1)
-    env.links[0].mac_up = True
-    await recovers_alone(env, 0)
-    check_answered(env, tracked)
-    await all_back(env)
+    await up0_returns_alone(env, tracked_on(env, 0) + tracked_on(env, 1))
 
 
 @cocotb.test()
 async def spec_both_split(dut):
     env = Env(dut, SEED + 5)
-    env.standby_holds = True
-    await env.start()
-    await both_up(env)
-    env.traffic_rate = 0.06
-    await env.cycles(300)
-    for link in env.links:
-        link.ack_enabled = False
-    await env.cycles(150)
-    env.links[0].mac_up = False
-    await expect(env, lambda: copies_since(env, 1, 0) >= 12, 2000, "twelve copies committed on UP1")
-    env.links[1].mac_up = False
+    await both_down_after_copies(env, 12)
     await env.cycles(200)
     await returns_and_dies(env, 0, copies=3)
     if not env.links[0].split:
@@ -621,11 +614,7 @@ async def spec_both_split(dut):
     if not (env.links[0].split and env.links[1].split):
         fail_now(env, "setup: both paths should be split")
     check_down_status(env, dead=3)
-    tracked = tracked_on(env, 0) + tracked_on(env, 1)
-    env.links[0].mac_up = True
-    await recovers_alone(env, 0)
-    check_answered(env, tracked)
-    await all_back(env)
+    await up0_returns_alone(env, tracked_on(env, 0) + tracked_on(env, 1))
 
 
 @cocotb.test()
@@ -639,8 +628,4 @@ async def spec_split_resumed_dies_in_last_link(dut):
     if env.links[0].free_range != "rest":
         fail_now(env, "setup: UP0 should die during the read of its last link's range")
     check_down_status(env, dead=1)
-    tracked = tracked_on(env, 0)
-    env.links[0].mac_up = True
-    await recovers_alone(env, 0)
-    check_answered(env, tracked)
-    await all_back(env)
+    await up0_returns_alone(env, tracked_on(env, 0))
