@@ -2436,10 +2436,10 @@ on it at the ports of ``cs_switch`` when the traffic does not drain (run
 once on a copy of the tree, outside the mutant runner). No fault was rewritten and no row was
 redrawn to lose a survivor.
 
-The table now ends as follows, with ``make mutants-all MUTANTS_JOBS=6``
-after ``make formal`` on a clone with the RTL, tests and table of commit
-``2e18e34``, on eight cores,
-which took 240 s and printed ``mutants: 129 rows, 119 killed, 8 proved, 2
+The table now ends as follows, with ``make mutants-all MUTANTS_JOBS=3``
+after ``make formal`` on the tree of commit ``42c225a``, whose RTL, tests and
+table are the current ones, on eight cores shared with layout runs,
+which took 887 s and printed ``mutants: 129 rows, 119 killed, 8 proved, 2
 waived, 0 survived, 0 unproved, 0 no build, 0 no run``:
 
 ========  ====  ======  ======  ======
