@@ -3,6 +3,8 @@
 export MACRO_PLACEMENT_TCL = $(LAYOUT_REPO)/layout/macro_grid.tcl
 
 # The output dll_fo_rd_bad leaves the replay banks' SECDED check without a
-# flip-flop, and the routed wires took more than the repair had left on it,
-# so setup is repaired to 50 ps.
-export SETUP_SLACK_MARGIN = 50
+# flip-flop and is timed from the ideal clock, so the clock latency of the
+# bank rotation register that starts it counts in full. The tree builder put
+# that register 506 ps down the tree, and the skew is bounded to keep it
+# early.
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -max_skew 100
