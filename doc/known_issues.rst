@@ -18,23 +18,33 @@ Features not built or not shown
      - state
    * - layout of every unit
      - ``make pnr`` lays out the four-slot build unit by unit, outside CI. On
-       the current RTL (last changed in ``edf7ff9``) and constraints, ``apb``,
+       the current RTL (last changed in ``410d610``) and constraints, ``apb``,
        ``hp``, ``fover``, ``cont``, ``xbar``, ``err``, ``cfg``, ``credit``,
        ``ing_mgmt``, ``ing_ds``, ``ing_up``, ``voq_mgmt``, ``voq_ds``,
-       ``voq_up``, ``egr_mgmt``, ``egr_ds``, ``egr_up``, ``dll_ds`` and
-       ``dll_up`` pass every layout check, recovery and removal at every
-       asynchronous clear included. ``ort`` misses in its third attempt, on
-       ``8f6b182`` with six threads (900,889 cells after synthesis). It
+       ``voq_up``, ``egr_mgmt``, ``egr_ds``, ``egr_up`` and ``dll_ds`` pass
+       every layout check, recovery and removal at every asynchronous clear
+       included. ``dll_up`` misses setup at the slow corner on its output
+       ``dll_fo_rd_bad``, which leaves the replay banks' SECDED check without
+       a flip-flop and is timed from the ideal clock behind about 500 ps of
+       clock latency at ``u_rply.rs_rot_q``. Its best figure is -35 ps (on
+       ``75a374b``, with the settings that met the clock by 61 ps on
+       ``aabc27d``); a setup margin of 50 ps gave -66 ps and a skew bound of
+       100 ps -39 ps, and every other check of the three runs passes
+       (doc/synthesis.rst, Layout results). Registering the output would move
+       the bad flag of the failover read one cycle behind its last beat.
+       ``ort`` misses in its fourth attempt, on
+       ``75a374b`` with four threads (902,147 cells after synthesis). It
        routed every net without a router fault and met hold and removal at
-       both corners, but it missed setup at the slow corner by 1,042 ps, from
+       both corners, but it missed setup at the slow corner by 1,147 ps, from
        the input ``egr_ort_qk_key`` through the compare with every
-       quarantined entry into ``u_up.g_quar.sup_idx_q``, and recovery by
-       161 ps, from ``rst_n`` into a slot walk's ``walk_dbe_q``. It took 135
-       minutes and peaked at 19.2 GB. Its equivalence check gave no answer
-       within its 30-minute budget, so its netlist is not proved, and from X
-       the output ``ort_fo_walk_bad`` stays unknown after reset, because the
-       walk's output register ``walk_out_bad_q`` has no reset and is
-       qualified only by ``ort_fo_walk_valid``. The best figures remain
+       quarantined entry into ``u_up.g_quar.sup_vec_q``, and recovery by
+       85 ps, from ``rst_n`` into the upstream table's ``tbl_keyv_q``. It
+       took 147 minutes and peaked at 18.2 GB. Its equivalence check gave no
+       answer within its 30-minute budget, so its netlist is not proved, and
+       from X the output ``ort_fo_walk_bad`` stays unknown after reset,
+       because the walk's output register ``walk_out_bad_q`` has no reset and
+       is qualified only by ``ort_fo_walk_valid``. The third attempt (on
+       ``8f6b182``) missed setup by 1,042 ps and recovery by 161 ps. The best figures remain
        those of the second attempt (on the RTL of ``36bde69``): setup
        -673 ps and recovery -198 ps. The first attempt (on the RTL of
        ``169f550``) was stopped in the clock tree stage, 683 ps short of
@@ -126,7 +136,7 @@ Targets not met
        last attempt of the redesign (commit ``b09a8c2``); -548 ps and
        -903 ps in its first; -351 ps and -742 ps in the last attempt
        before it. The full switch was not synthesized again on the current
-       RTL (last changed in ``edf7ff9``).
+       RTL (last changed in ``410d610``).
      - The redesign registers the unit boundaries (doc/unit_interfaces.rst,
        Registered boundaries) and has had its two attempts. The clock is
        still out of reach because outputs listed below still pass logic from
@@ -143,14 +153,15 @@ Targets not met
        (16 ps).
    * - every unit meets 2.5 ns at the slow corner alone (``make
        synth-unit``)
-     - slot ingress -20.9 ps (path report), 11 ps to spare in the layout
-       estimate, on the RTL of ``edf7ff9``
+     - slot ingress -60.5 ps (path report), 4 ps to spare in the layout
+       estimate, on the RTL of ``410d610``; its best figures were -20.9 ps
+       at ``edf7ff9`` and -21.4 ps at ``36bde69``
      - The room check of the ingress's link decision, from
-       ``u_link.head_cls_q`` to ``u_link.g_room[0].data_left_q``, is 35
+       ``u_link.info_rd_q`` to ``u_link.g_room[0].data_left_q``, is 34
        cells deep and ends in a carry chain (doc/synthesis.rst, Unit
-       timing). Its logic is the same as in the runs at ``36bde69``
-       (-21.4 ps) and ``c191f4b`` (+20.3 ps), so the figure swings with
-       the synthesis of the rest of the unit.
+       timing). The head's verdict now also selects whether a TLP of a
+       dead link is kept, which lengthened it. The slot ingress's layout
+       meets setup with 231 ps to spare.
 
 Continuous integration
 ----------------------

@@ -166,12 +166,12 @@ and the memory its peak resident size, both from the run record
 both egress variants and ordering queues were run on 23 December 2026 between
 01:01 and 01:28 UTC, on commit ``fa97cd4``, whose RTL of those units is that
 of ``36bde69``, while one or two layout runs and simulation shared the
-machine. The rows of the failover engine and the data link layer were run at
-07:22 UTC on commit ``aabc27d``, and that of the credit manager at 09:35 UTC
-on ``8f6b182``, each holding the unit's current RTL, beside layout runs and
-simulations. The rows of the tracker and both ingress variants were run on
-23 December 2026 between 08:48 and 09:09 UTC on the RTL of ``edf7ff9``, with
-the default thread count and beside unit and top-level simulations. The other rows were run on commit ``b09a8c2``, and the RTL
+machine. The rows of the failover engine, the data link layer, the tracker
+and both ingress variants were run on 24 December 2026 between 23:50 and
+23:58 UTC on commit ``fa6ed19``, which holds their current RTL, beside layout
+runs and a CI run. The row of the credit manager was run at 09:35 UTC on
+23 December on ``8f6b182``, which holds its current RTL, beside layout runs
+and simulations. The other rows were run on commit ``b09a8c2``, and the RTL
 of those units and the constraints that they use have not changed since.
 
 ===============  ========================================  =========  =======  =======  =====  ========  =====  ====  ======
@@ -180,20 +180,20 @@ unit             arguments                                 cells      flops    a
 ===============  ========================================  =========  =======  =======  =====  ========  =====  ====  ======
 apb              ``UNIT=apb``                                    592      197       94  1,220     1,305      4   0.1      68
 hp               ``UNIT=hp``                                   4,021      897      616  1,200     1,225     17   0.8      77
-fover            ``UNIT=fover``                               14,846    3,439    2,080    169         2     16   4.3     133
+fover            ``UNIT=fover``                               14,940    3,445    2,092     97        46     15   3.9     133
 cont             ``UNIT=cont``                                 4,845      738      625     22       176     29   1.9     100
 cfg              ``UNIT=cfg``                                 15,524    3,792    2,446    715       684     10   2.1     134
 err              ``UNIT=err``                                 18,096    5,213    3,196    502       530     38   1.6     152
 credit           ``UNIT=credit``                              40,647    6,501    6,120    135        61     25   8.2     208
 xbar             ``UNIT=xbar``                                45,602      275    6,150     16         1     26   9.6     314
-dll              ``UNIT=dll``                                 67,184    8,295    9,670     96        82     33  32.3     329
+dll              ``UNIT=dll``                                 66,635    8,295    9,608    196        77     30  27.0     328
 egr              ``UNIT=egr``                                 85,790   17,592   12,189    143        64     29  24.5     575
 egr, upstream    ``UNIT=egr SYNTH_PARAMS=PORT=0``            107,904   22,460   15,369     32       119     32  12.5     398
-ing              ``UNIT=ing``                                 48,298   10,693    7,244    -21        11     35  37.4     373
-ing, upstream    ``UNIT=ing SYNTH_PARAMS=PORT=0``             81,977   17,360   12,406     95        83     36  60.0     618
+ing              ``UNIT=ing``                                 48,366   10,701    7,254    -61         4     34  14.5     307
+ing, upstream    ``UNIT=ing SYNTH_PARAMS=PORT=0``             83,098   17,356   12,531     51        47     36  20.1     414
 sbuf             ``UNIT=sbuf``                               382,761   13,113   50,725     26        74     23  99.0   1,509
 voq              ``UNIT=voq``                                350,943   23,320   46,746     38        45     25  47.2   1,736
-ort              ``UNIT=ort``                              1,081,426  135,306  146,937    138        38     48   567   3,735
+ort              ``UNIT=ort``                              1,084,179  135,338  146,851     38        21     32   274   3,047
 cs_secded64_enc  ``UNIT=common UNIT_TOP=cs_secded64_enc``         92        0       17    719       499      6   0.3      62
 cs_secded64_dec  ``UNIT=common UNIT_TOP=cs_secded64_dec``        277        0       38    434       241     11   0.4      65
 ===============  ========================================  =========  =======  =======  =====  ========  =====  ====  ======
@@ -213,17 +213,17 @@ Unit timing
 Every unit but the slot ingress meets 2,500 ps at the slow corner in its own
 run. The crossbar has the least to spare, 16 ps on the path from
 ``egr_xb_req_src`` into ``xb_voq_req_cls``. The slot ingress misses the clock
-by 20.9 ps on its room check, from the head TLP's class register
-(``u_link.head_cls_q[0]``) into bit 10 of the data credit count
-(``u_link.g_room[0].data_left_q``), 35 cells deep and ending in a carry chain,
-and meets it by 11 ps in the layout estimate. The same path met the clock by
-20.3 ps at ``c191f4b`` and missed it by 21.4 ps at ``36bde69``. Its logic is
-the same in all three, because the park slots and their paths exist in the
-upstream variant only, so the swing is the variation of synthesis from run
-to run. The upstream ingress, with its park slots, meets the clock by 95 ps
-on the same room check, and the tracker by 138 ps on the
-shared lookup port's compare into an upstream entry's lock
-(``u_up.tbl_lock_q``), 48 cells deep.
+by 60.5 ps on its room check, from the TLP queue's read pointer
+(``u_link.info_rd_q[0]``) into bit 10 of the data credit count
+(``u_link.g_room[0].data_left_q``), 34 cells deep and ending in a carry chain,
+and meets it by 4 ps in the layout estimate. The head's verdict now also
+selects whether a TLP of a dead link is kept, which lengthened the path from
+the queue's read pointer. The room check missed by 20.9 ps at ``edf7ff9``
+and by 21.4 ps at ``36bde69`` and met the clock by 20.3 ps at ``c191f4b``.
+The slot ingress's own layout (``ing_ds``) meets setup with 231 ps to
+spare. The upstream ingress, with its park slots, meets the clock by 51 ps
+on the same room check, and the tracker by 38 ps on a lookup header's
+compare into an upstream entry's lock (``u_up.tbl_lock_q``), 32 cells deep.
 
 The worst path of each large unit, from the runs above:
 
@@ -231,14 +231,14 @@ The worst path of each large unit, from the runs above:
 unit       worst path                                                        slack   depth
                                                                              (ps)
 =========  ================================================================  ======  =====
-ing        ``u_link.head_cls_q`` to ``u_link.g_room[0].data_left_q``            -21     35
+ing        ``u_link.info_rd_q`` to ``u_link.g_room[0].data_left_q``             -61     34
 xbar       ``egr_xb_req_src`` to ``xb_voq_req_cls``                              16     26
 cont       ``dll_cont_active`` to ``g_slot[0].u_synth.synth_inj_hdr``            22     29
 sbuf       ``u_alloc.home_q`` to ``u_alloc.free_map_q``                          26     23
 egr (up)   ``xb_egr_cand`` to ``u_arb.data_room_chg_q``                          32     32
 voq        ``xb_voq_req_tgt`` to ``voq_xb_cand_dcred``                           38     25
 dll        ``u_rply.rs_rot_q`` to ``u_rply.pfq_poison_q``                        96     33
-ort        ``sh_key_p1`` to ``u_up.tbl_lock_q``                                 138     48
+ort        ``lk_hdr_p1`` to ``u_up.tbl_lock_q``                                  38     32
 egr        ``xb_egr_cand`` to ``u_arb.data_room_chg_q``                         143     29
 credit     ``dll_cred_dl_active`` to ``g_port[8].u_link.data_avail_q``          135     25
 =========  ================================================================  ======  =====
@@ -611,15 +611,15 @@ layout and the equivalence check, and the memory is the peak of the three.
 Current RTL and constraints
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-These runs lay out the current RTL, whose last change is ``edf7ff9``, with
+These runs lay out the current RTL, whose last change is ``410d610``, with
 the constraints above. Each was made on a copy of a tree that holds the RTL
 of the commit in its row, and in that tree the RTL of the unit is its current
-RTL. The failover engine and both data link layers were laid out on
-``aabc27d`` at 07:16 UTC on 23 December 2026, one after the other with four
-threads (``PNR_CORES=4``, ``SYNTH_THREADS=4``, ``EQ_THREADS=4``), beside
-simulations. The ingress and the credit manager were laid out on ``8f6b182``
-from 10:38 UTC, one after the other with two threads each, beside the
-tracker's run and simulations. The ordering queues, the configuration space
+RTL. The failover engine, the three ingress variants, the x8 data link layer
+and the tracker were laid out on ``75a374b`` from 21:00 UTC on 24 December
+2026, up to three at a time with two to four threads each, beside
+simulations, and the x16 data link layer on ``fa6ed19`` at 23:48 UTC with
+four threads beside a CI run. The credit manager was laid out on ``8f6b182`` on 23 December from 10:38
+UTC with two threads, beside the tracker's run and simulations. The ordering queues, the configuration space
 and the error unit were laid out on ``374f27c`` and the egress on
 ``18f98c1`` from 23:58 UTC on 22 December 2026 to 01:03 UTC on 23 December,
 three to four at a time with two threads each, on a machine of eight cores
@@ -640,28 +640,28 @@ run       RTL      cells    macros  area    util  setup  hold  setup  hold  reco
 ========  =======  =======  ======  ======  ====  =====  ====  =====  ====  ========  =======  ======  ======  ===========  ====  ====  ======  ======
 apb       94a38f0    1,052       0     135   67%  1,538  47.0  1,717  28.6     1,688     31.8      52       0  proved        0.0   0.4  pass    pass
 hp        0315f57    2,845       0     382   55%  1,248  50.3  1,587  28.4     1,606     48.3     445       0  proved        0.2   0.4  pass    pass
-fover     aabc27d   32,736       8   6,327   42%    481  83.9    956  19.5     1,341     58.6     363       0  proved        1.5   0.6  pass    pass
+fover     75a374b   34,955       8   6,572   44%    424  48.9  1,028  19.1     1,588     58.1     369       0  proved        2.6   0.6  pass    pass
 cont      ef3b21a    5,671       0     593   49%    686  54.5  1,152  29.1     1,621     52.4      70       0  proved        0.5   0.4  pass    pass
 xbar      ef3b21a   29,414       0   3,346   42%    183  59.4    799  28.1     1,663     39.4     147       0  proved        2.5   1.2  pass    pass
 err       374f27c   22,859       0   2,864   46%  1,020  63.9  1,540  27.4     1,534     52.7   2,385       0  proved        0.4   0.5  pass    pass
 cfg       374f27c   18,117       0   2,219   42%    884  60.1  1,144  29.4     1,533     42.9   1,711       0  proved        0.4   0.5  pass    pass
 credit    8f6b182   36,080       0   4,663   38%    461  89.4  1,153  28.8     1,306     58.6   3,917       0  proved        2.3   1.3  pass    pass
-ing_mgmt  8f6b182   18,222       0   2,280   38%  1,292  62.4  1,336  24.0     1,512     56.2     148       0  proved        1.4   0.8  pass    pass
-ing_ds    8f6b182   70,666       0   9,095   38%    288  82.3  1,016  26.8     1,166     81.7     504       0  proved        5.8   1.6  pass    pass
-ing_up    8f6b182  121,092       0  15,758   39%    124  83.7    915  27.3     1,343     85.7     598       0  proved       10.1   2.8  pass    pass
+ing_mgmt  75a374b   18,385       0   2,324   38%  1,294  71.6  1,337  27.7     1,619     61.4     156       0  proved        1.3   0.9  pass    pass
+ing_ds    75a374b   70,437       0   9,122   39%    231  85.7  1,029  27.2     1,223     93.5     512       0  proved        6.0   1.7  pass    pass
+ing_up    75a374b  122,843       0  15,937   39%    177  74.5    953  25.2     1,316     92.8     586       0  proved       10.0   2.8  pass    pass
 voq_mgmt  374f27c   94,369       4  12,973   25%    355  78.5  1,178  26.5       995     62.6   1,703       0  proved        3.1   2.5  pass    pass
 voq_ds    374f27c  201,693       4  26,983   25%    166  53.5  1,089  27.9       916    101.0   2,287       0  proved        9.7   3.7  pass    pass
 voq_up    374f27c  349,261       4  46,688   25%     54  83.7  1,050  24.2       536    118.8   3,072       0  proved       26.2   5.9  pass    pass
 egr_mgmt  18f98c1   20,876       0   2,615   38%    964  89.8  1,459  26.8     1,612     58.5     281       0  proved        0.5   0.6  pass    pass
 egr_ds    18f98c1  110,793       0  13,863   40%    194  88.1  1,106  27.2     1,190     78.1   1,413       0  proved        3.1   2.0  pass    pass
 egr_up    18f98c1  154,188       0  18,933   42%     39  83.5  1,036  27.1     1,114     85.0   1,561       0  proved        5.6   2.7  pass    pass
-dll_ds    aabc27d   95,217      21  21,066   34%    141  74.1    882  21.8     1,051    115.2   1,068       0  proved        7.1   2.9  pass    pass
-dll_up    aabc27d  254,407      41  46,798   38%     61  78.6    775  26.1       400    161.1   1,223       0  proved       49.0   5.8  pass    pass
+dll_ds    75a374b   99,817      21  21,447   35%     57  85.4    767  26.2     1,106    129.2   1,068       0  proved        6.6   2.9  pass    pass
+dll_up    fa6ed19  242,665      41  45,707   37%    -39  82.5    719  23.1       409     88.3   1,291       0  proved       20.0   5.7  fail    pass
 ========  =======  =======  ======  ======  ====  =====  ====  =====  ====  ========  =======  ======  ======  ===========  ====  ====  ======  ======
 
-Every run routes without a router fault, meets setup, hold, recovery and
-removal at both corners, is proved equal to its RTL, and leaves reset with
-every one-bit output known. In each unit the clears counted are exactly its
+Every run routes without a router fault, meets hold, recovery and removal
+at both corners, is proved equal to its RTL, and leaves reset with every
+one-bit output known. Every run but ``dll_up`` meets setup at both corners. In each unit the clears counted are exactly its
 registers with an asynchronous reset, one pin each, and no other clear is
 left without a check. In ``apb`` the seven clears of its synchronizer
 wrappers are left out, as their paths are false. The outputs below, each
@@ -726,11 +726,18 @@ dll_ds    ``dll_fo_rd_cnt``, ``dll_fo_rd_data``, ``dll_ing_data``
 dll_up    ``dll_fo_rd_cnt``, ``dll_fo_rd_data``, ``dll_ing_data``
 ========  ==============================================================
 
-The worst setup path of ``dll_up``, with 33 ps to spare, runs from the
-replay reader's bank rotation ``u_rply.rs_rot_q`` through the multiplexer
-over the replay banks' read data and its SECDED check to the output
-``dll_fo_rd_bad``, which leaves the unit without a flip-flop. It missed by 112 ps after global
-routing and was met by the repair after it. The tracker's runs miss setup and
+The worst setup path of ``dll_up`` runs from the replay reader's bank
+rotation ``u_rply.rs_rot_q`` through the multiplexer over the replay banks'
+read data and its SECDED check to the output ``dll_fo_rd_bad``, which leaves
+the unit without a flip-flop. The output is timed from the ideal clock, so
+the clock latency of ``rs_rot_q`` (about 500 ps) counts in full. On
+``aabc27d`` it met the clock with 33 ps to spare after the repair that
+follows global routing. On the current RTL, whose logic on that path is
+unchanged, it missed by 35 ps on ``75a374b`` with the same settings, by
+66 ps on ``42c225a`` with setup repaired to a margin of 50 ps, and by 39 ps
+on ``fa6ed19`` with the clock skew bounded to 100 ps, which
+``layout/runs/dll_up.mk`` keeps. Every other check of the three runs passes.
+The tracker's runs miss setup and
 recovery (below).
 
 ``voq_up`` is laid out with the clock skew bounded to 100 ps (``CTS_ARGS`` in
@@ -748,6 +755,9 @@ peak seen until then.
 run                       RTL      cells    macros  die    reached                         min  peak
                                                     (um)                                        GB
 ========================  =======  =======  ======  =====  ==============================  ===  ====
+``ort``, fourth           75a374b  902,147       6     --  final report, setup -1,147 ps,  147  18.2
+                                                           recovery -85 ps, equivalence
+                                                           undecided, reset from X fails
 ``ort``, third            8f6b182  900,889       6     --  final report, setup -1,042 ps,  135  19.2
                                                            recovery -161 ps, equivalence
                                                            undecided, reset from X fails

@@ -42,7 +42,7 @@ export DETAILED_ROUTE_END_ITERATION ?= 24
 # Repair works on global-route parasitics, and the extracted wires of the
 # final report took up to 14 ps more hold slack at the fast corner, so hold
 # is repaired to 30 ps.
-export SETUP_SLACK_MARGIN ?= 0
+export SETUP_SLACK_MARGIN = 0
 export HOLD_SLACK_MARGIN ?= 30
 export TNS_END_PERCENT = 100
 
