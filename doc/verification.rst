@@ -1563,9 +1563,9 @@ reset seeds 3 to 8 (``test_hot_reset_seed``) are added in the same way.
 The cases that ``make test-long`` runs beyond CI are found by collecting
 ``dv/top/test_top.py`` with and without ``CS_LONG=1`` and taking those that
 are added or no longer skipped. With the switch in the team simulator there
-are 178: 24 acceptance seeds, six hot reset seeds, 16 cases of
+are 184: 24 acceptance seeds, six hot reset seeds, 20 cases of
 ``test_long``, 121 four-slot tests (14 of ``LONG_ONLY`` and 107 of
-``LONG_ONLY_FURTHER``) and 11 tests of the full build. Of the unit tests,
+``LONG_ONLY_FURTHER``) and 13 tests of the full build. Of the unit tests,
 only ``test_cfg_slots4`` is long. The runs against the reference switch of
 the top-level test modules are long since they left CI. The long set was
 last run whole on commit ``e39bc84``, when it held 144 test cases (93 of
