@@ -119,13 +119,15 @@ Features not built or not shown
        build and ``test_cfg_slots4``) ran and none failed, and ``make test``
        passed on the same RTL with the seven runs against the reference
        switch. It has not been run whole on the current RTL, where it holds
-       184 top-level cases beyond CI, and it was not run on Verilator. Of
+       188 top-level cases beyond CI, and it was not run on Verilator. Of
        the long cases added with the current RTL, the full-build runs of
        ``reflected_split_slow_return``, ``reflected_split_dead_port``,
        ``failover_returned_dies_before_sending_same_returns`` and
        ``failover_returned_dies_before_sending_survivor_dies``, the four
-       seeds of ``reflected_split_slow_return_seeded`` in ``test_long`` and
-       ``failover_returned_dies_before_sending_seed3`` to ``seed6`` were run
+       seeds of ``reflected_split_slow_return_seeded`` in ``test_long``, the
+       four-slot runs of ``reflected_split_slow_return_seeded``,
+       ``failover_both_split_survivor_returns`` and
+       ``failover_returned_dies_before_sending_seed1`` to ``seed6`` were run
        on it and passed.
 
 Targets not met

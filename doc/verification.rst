@@ -1563,8 +1563,8 @@ reset seeds 3 to 8 (``test_hot_reset_seed``) are added in the same way.
 The cases that ``make test-long`` runs beyond CI are found by collecting
 ``dv/top/test_top.py`` with and without ``CS_LONG=1`` and taking those that
 are added or no longer skipped. With the switch in the team simulator there
-are 184: 24 acceptance seeds, six hot reset seeds, 20 cases of
-``test_long``, 121 four-slot tests (14 of ``LONG_ONLY`` and 107 of
+are 188: 24 acceptance seeds, six hot reset seeds, 20 cases of
+``test_long``, 125 four-slot tests (14 of ``LONG_ONLY`` and 111 of
 ``LONG_ONLY_FURTHER``) and 13 tests of the full build. Of the unit tests,
 only ``test_cfg_slots4`` is long. The runs against the reference switch of
 the top-level test modules are long since they left CI. The long set was
@@ -1645,7 +1645,7 @@ Tests in CI
 The test stage of that run held about 250 minutes of worker time: 16 and 26
 minutes for the two switch builds, 36 for the unit tests, 10 for the
 harness and reference switch runs and 164 for the top-level tests. To bring
-it to about 120, CI runs 100 top-level tests and the ten failover case files
+it to about 120, CI runs 101 top-level tests and the ten failover case files
 on the four-slot build. On the team simulator it also runs ``main_path``,
 ``failover_acceptance_seed1``, ``slot_error_message_ahead_of_posted`` and
 ``failover_reads_moved_twice_up0_returns`` on the full build. The four-slot
@@ -1679,10 +1679,7 @@ failover                       ``failover_reads_outstanding``,
                                ``failover_returned_dies_in_copies_active_active``,
                                ``failover_returned_dies_before_sending_same_returns``,
                                ``failover_returned_dies_before_sending_survivor_dies``,
-                               ``failover_both_split_first_returns``,
-                               ``failover_both_split_survivor_returns``,
-                               ``failover_returned_dies_before_sending_seed1``,
-                               ``failover_returned_dies_before_sending_seed2``
+                               ``failover_both_split_first_returns``
 containment and hot swap       ``containment_link_loss``, ``containment_malformed``,
                                ``containment_poisoned``, ``containment_uncorrectable``,
                                ``containment_software_link_down``,
@@ -1718,7 +1715,6 @@ switching and performance      ``main_path``, ``idle_latency``, ``upstream_busy`
                                ``reflected_split_park_passing``,
                                ``reflected_split_park_dl_down_live_read``,
                                ``reflected_split_slow_return``,
-                               ``reflected_split_slow_return_seeded``,
                                ``reflected_split_dead_port``,
                                ``reflected_split_park_full_long_wait``,
                                ``reflected_split_kept_wait_discards_behind``

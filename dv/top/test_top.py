@@ -111,9 +111,13 @@ LONG_ONLY_FURTHER = {
     "failover_survivor_returns_dies_in_first_held", "failover_returned_dies_in_own_held_active_active",
     "reflected_split_part_after_reissue", "reflected_split_host_completion_stale",
     "reflected_split_earlier_part_lost",
-    # CI runs seeds 1 and 2 of the returned path that dies before sending
+    # CI keeps the unseeded runs of the returned path that dies before
+    # sending, of the slow return of a peer read's first part and of both
+    # paths split, to stay within its time on two cores
+    "failover_returned_dies_before_sending_seed1", "failover_returned_dies_before_sending_seed2",
     "failover_returned_dies_before_sending_seed3", "failover_returned_dies_before_sending_seed4",
     "failover_returned_dies_before_sending_seed5", "failover_returned_dies_before_sending_seed6",
+    "reflected_split_slow_return_seeded", "failover_both_split_survivor_returns",
 }
 # on Verilator the full build's simulator takes about 26 minutes of one core
 # to build, more than CI can spend on two cores, so there it is built and
