@@ -394,6 +394,15 @@ The held TLPs of both paths are sent on one link, the older copies first.
 This also holds when a path that was resumed loses its link during training
 and returns while the other path trains.
 
+Such a path is resumed once its link is up, as any path that returns, also
+when the other path stays down and when both paths hold copies from their
+last links. It sends what it kept in the original order, then new TLPs, and
+re-issues or writes off the requests still tracked. The one exception is a
+path that died while it took the other path's older TLPs, before its own
+copies from an earlier link were across: it keeps the copies of the other
+path's TLPs from its last link ahead of its own, and is resumed only once the
+other path has taken them.
+
 A TLP is never sent again with a new sequence number once its host has
 acknowledged it, unless the ACK reached the switch 64 cycles or less before
 the DL-down of its link. Such a TLP may reach the host once more.
