@@ -2593,7 +2593,11 @@ dll         ``replay_ram_single_error``,                      inject through ``s
 dll, x8     ``failover_read_back``,                           upstream tests, which the pytest file runs on the
             ``failover_resume_keeps_held``,                   x16 build only
             ``nak_during_held_read``,
-            ``failover_split_held``
+            ``failover_split_held``,
+            ``failover_split_resume``,
+            ``failover_split_dies_in_own_read``,
+            ``failover_split_dies_after_own_read``,
+            ``nak_during_split_read``
 ort         ``random_seed_1``, ``random_seed_2``              read ``u_up.g_quar.u_quar.quar_q`` for their
                                                               closing line
 ort         ``row_check_slot_walk``,                          inject through ``sim_inj_*`` of the behavioral
