@@ -119,7 +119,7 @@ Features not built or not shown
        build and ``test_cfg_slots4``) ran and none failed, and ``make test``
        passed on the same RTL with the seven runs against the reference
        switch. It has not been run whole on the current RTL, where it holds
-       190 top-level cases beyond CI, and it was not run on Verilator. Of
+       192 top-level cases beyond CI, and it was not run on Verilator. Of
        the long cases added with the current RTL, the full-build runs of
        ``reflected_split_slow_return``, ``reflected_split_dead_port``,
        ``failover_returned_dies_before_sending_same_returns`` and

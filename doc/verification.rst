@@ -1563,8 +1563,8 @@ reset seeds 3 to 8 (``test_hot_reset_seed``) are added in the same way.
 The cases that ``make test-long`` runs beyond CI are found by collecting
 ``dv/top/test_top.py`` with and without ``CS_LONG=1`` and taking those that
 are added or no longer skipped. With the switch in the team simulator there
-are 190: 24 acceptance seeds, six hot reset seeds, 20 cases of
-``test_long``, 127 four-slot tests (14 of ``LONG_ONLY`` and 113 of
+are 192: 24 acceptance seeds, six hot reset seeds, 20 cases of
+``test_long``, 129 four-slot tests (14 of ``LONG_ONLY`` and 115 of
 ``LONG_ONLY_FURTHER``) and 13 tests of the full build. Of the unit tests,
 only ``test_cfg_slots4`` is long. The runs against the reference switch of
 the top-level test modules are long since they left CI. The long set was
@@ -1645,7 +1645,7 @@ Tests in CI
 The test stage of that run held about 250 minutes of worker time: 16 and 26
 minutes for the two switch builds, 36 for the unit tests, 10 for the
 harness and reference switch runs and 164 for the top-level tests. To bring
-it to about 120, CI runs 99 top-level tests and the ten failover case files
+it to about 120, CI runs 97 top-level tests and the ten failover case files
 on the four-slot build. On the team simulator it also runs ``main_path``,
 ``failover_acceptance_seed1``, ``slot_error_message_ahead_of_posted`` and
 ``failover_reads_moved_twice_up0_returns`` on the full build. The four-slot
@@ -1670,8 +1670,6 @@ failover                       ``failover_reads_outstanding``,
                                ``failover_survivor_dies_under_dma``,
                                ``failover_reads_moved_twice_up1_returns``,
                                ``failover_reads_moved_twice_short_gap``,
-                               ``failover_sweep_active_active``,
-                               ``failover_sweep_slot_stall``,
                                ``failover_sweep_reflected``,
                                ``failover_returned_dies_in_copies_up1_first``,
                                ``failover_returned_dies_in_own_held``,

@@ -118,9 +118,11 @@ LONG_ONLY_FURTHER = {
     "failover_returned_dies_before_sending_seed3", "failover_returned_dies_before_sending_seed4",
     "failover_returned_dies_before_sending_seed5", "failover_returned_dies_before_sending_seed6",
     "reflected_split_slow_return_seeded", "failover_both_split_survivor_returns",
-    # the mirror of reflected_reissue_meets_held_read and the late standby
-    # sweep, the two slowest older tests that no figure or review row names
+    # the mirror of reflected_reissue_meets_held_read and three of the
+    # failover sweeps, the slowest older tests that no figure or review row
+    # names
     "reflected_reissue_meets_held_read_mirror", "failover_sweep_late_standby",
+    "failover_sweep_active_active", "failover_sweep_slot_stall",
 }
 # on Verilator the full build's simulator takes about 26 minutes of one core
 # to build, more than CI can spend on two cores, so there it is built and
