@@ -175,14 +175,16 @@ Targets not met
 Continuous integration
 ----------------------
 
-``.ci/run`` passed on clean clones of commit ``73f71f7`` in 3,566 s bound
-to two cores and in 1,142 s on eight (doc/verification.rst, Tests in CI),
-within the 80 and 30 minutes aimed at. The margin on two cores is about 20
-minutes, and CI leaves 121 four-slot tests to the long regression to keep
-it (``LONG_ONLY`` and ``LONG_ONLY_FURTHER`` of ``dv/top/test_top.py``).
-The tests of ``top_failover_split_paths`` came later and were not part of
-that run. The six of them that CI runs took about 11 minutes of one core in
-the team simulator, which the margin on two cores covers.
+``.ci/run`` passed on a clean clone of ``bcd0f2c`` bound to two cores in
+5,065 s, over the 80 minutes aimed at. On eight cores, on ``5dd02a0``, it had
+taken 1,588 s up to ``make formal``, so it is expected to exceed the 30
+minutes aimed at, and its whole time was not seen (doc/verification.rst,
+Tests in CI). CI then left four more of its slower tests (648 s of one core
+in the two-core run) to the long regression and holds 97 four-slot tests.
+The times of that selection were not measured, so whether CI is within its
+80 and 30 minutes is not shown. CI leaves 129 four-slot tests to the long
+regression (``LONG_ONLY`` and ``LONG_ONLY_FURTHER`` of
+``dv/top/test_top.py``).
 
 Failing tests
 -------------

@@ -1776,35 +1776,42 @@ so there CI runs ``main_path``, ``failover_acceptance_seed1``,
 ``dv/top/test_top.py``), and slots 4 to 7 and the full
 shared buffer of 4,096 cells are tested in CI again.
 
-``.ci/run`` was last run to its end on clean clones of commit ``73f71f7``,
-which holds the 94 four-slot tests listed above, with an empty HOME and a
-cold compiler cache: bound to two cores with ``taskset -c 0,1`` from 15:09
-UTC on 24 December 2026, with the other six cores idle, and then alone on
-all eight cores. Both passed, and ``make test`` gave 398 passed and 153
-skipped in each:
+``.ci/run`` was last run on clean clones with an empty HOME and a cold
+compiler cache: bound to two cores with ``taskset -c 0,1`` on commit
+``bcd0f2c``, which held 101 four-slot tests in CI, from 00:26 UTC on
+25 December 2026 with the other six cores idle, and then alone on all eight
+cores on commit ``5dd02a0``, which held 99. The two-core run passed, with
+421 passed and 169 skipped in ``make test``. The eight-core run gave 419
+passed and 171 skipped in ``make test`` and had passed every step up to
+``make coverage`` when this page was written, while ``make formal`` was still
+running, so its whole time is not known:
 
-==================  ================  ================
+==================  ================  ==========================
 step                two cores         eight cores
-==================  ================  ================
-``make lint``       68 s              76 s
-``make elab``       17 s              24 s
-``make test``       2,972 s           694 s
-``make coverage``   3 s               4 s
-``make formal``     271 s             222 s
-``make mutants``    218 s             116 s
-whole run           3,566 s, passed   1,142 s, passed
-==================  ================  ================
+==================  ================  ==========================
+``make lint``       94 s              90 s
+``make elab``       25 s              30 s
+``make test``       4,242 s           1,462 s
+``make coverage``   6 s               6 s
+``make formal``     357 s             not finished when written
+``make mutants``    336 s             not reached when written
+whole run           5,065 s, passed   over 1,588 s
+==================  ================  ==========================
 
-The whole run on two cores is about 59 minutes, within the 80 aimed at, and
-on eight about 19 minutes, within 30. The longest case on two cores was the
-Verilator build for line coverage of the switch's top level
-(``test_line_coverage_build``, 440 s). An earlier two-core run, on
-``6dcfd5d`` with 102 four-slot tests in CI, had reached 52% of ``make
-test`` after 55 minutes, on a machine where ``make lint`` took 139 s, and
-was left unfinished. CI's
-selection was then cut to 93 four-slot tests, and ``intx_aggregation`` was
-added to it afterwards, because no other test in CI drove the first two
-upstream INTx wires at the ports of ``cs_switch``.
+The run on two cores took about 84 minutes, over the 80 aimed at. The
+eight-core run had taken 26 minutes before ``make formal``, which took 222 s
+and ``make mutants`` 116 s on eight cores in the run on ``73f71f7``, so it is
+expected to exceed the 30 minutes aimed at as well. Every step took longer
+than in the runs on ``73f71f7`` (3,566 s and 1,142 s), ``make test`` on two
+cores by 1,270 s, of which the new tests of the split paths and of later
+parts account for about 700 s of one core. The longest case on two cores was
+``failover_returned_dies_before_sending_survivor_dies`` (249 s). To bring CI
+back within its times, ``5dd02a0`` and ``0166db0`` leave four slower tests to
+the long regression (``reflected_reissue_meets_held_read_mirror``,
+``failover_sweep_late_standby``, ``failover_sweep_active_active`` and
+``failover_sweep_slot_stall``), which took 648 s of one core in the two-core
+run, so CI now holds 97 four-slot tests. Neither run was repeated on that
+selection, so its times are not measured.
 
 Top-level tests that fail on the current RTL are marked as expected failures
 in ``dv/top/test_top.py`` (``KNOWN_FAILING``), so that they run in every
